@@ -1,0 +1,734 @@
+Vihren-CAL interface specification
+==================================
+
+Vihren-CAL corrects the detector samples of a CT data acquisition chip. It takes one
+20-bit sample per clock from an AXI4-Stream input, subtracts a channel offset and a
+slice offset, multiplies by a slice gain and a channel gain, rounds and saturates the
+result to a signed 24-bit value and sends it out on an AXI4-Stream output together with
+per-sample flags. Bad channels are replaced by interpolation along their detector row.
+You load the correction tables over a 64-bit AXI4 slave, or let the block build them
+from dark and flat frames, and you control the block over APB4.
+
+This document states what is visible at the ports and registers. Where a behaviour is
+not stated here, the order of events is free and a testbench must accept any order.
+
+Builds and parameters
+---------------------
+
+=============  ==========  ===========================================================
+Parameter      Values      Meaning
+=============  ==========  ===========================================================
+``NUM_SETS``   1, 2        Table sets. 1 is the SE build (``vhc_se``), 2 the DE build
+                           (``vhc_de``).
+``NUM_CONV``   2 to 512,   Converters. The product has 512. Smaller values shorten
+               even        the view for tests and reduced-size layout.
+=============  ==========  ===========================================================
+
+Every other size follows from ``NUM_CONV``:
+
+==========================  =======================================================
+Quantity                    Rule
+==========================  =======================================================
+Channels per view           ``NUM_CHAN = 64 * NUM_CONV`` (32,768 in the product)
+Channel c                   the c-th sample beat of a view, counting from 0
+Converter, local channel    ``c / 64``, ``c mod 64``
+Slice of channel c, view v  ``(c + v) mod 8``, where v is the header's view number
+Row, column                 ``c / 128``, ``c mod 128``
+Shielded channels           local channels 0 and 1 of every converter
+Charge-injection channel    local channel 63 of every converter
+==========================  =======================================================
+
+The reference channels are ordinary channels in the stream and in the tables.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Every AXI and APB signal follows the AMBA
+specifications unless this document says otherwise.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========  ===  =====  =======================================================
+Port       Dir  Width  Description
+=========  ===  =====  =======================================================
+``clk``    in   1      The only clock, 480 MHz in the product.
+``rst_n``  in   1      Asynchronous reset, active low. Deassertion is
+                       synchronized inside the block.
+``irq``    out  1      Level interrupt, high while any enabled interrupt status
+                       bit is set.
+=========  ===  =====  =======================================================
+
+AXI4-Stream input
+~~~~~~~~~~~~~~~~~
+
+=================  ===  =====  ===================================================
+Port               Dir  Width  Description
+=================  ===  =====  ===================================================
+``s_axis_tvalid``  in   1
+``s_axis_tready``  out  1
+``s_axis_tdata``   in   32     Header, sample or trailer word
+``s_axis_tuser``   in   1      High on a header beat
+``s_axis_tlast``   in   1      High on a trailer beat
+=================  ===  =====  ===================================================
+
+AXI4-Stream output
+~~~~~~~~~~~~~~~~~~
+
+=================  ===  =====  ===================================================
+Port               Dir  Width  Description
+=================  ===  =====  ===================================================
+``m_axis_tvalid``  out  1
+``m_axis_tready``  in   1
+``m_axis_tdata``   out  32     Header, corrected sample or trailer status word
+``m_axis_tuser``   out  1      High on a header beat
+``m_axis_tlast``   out  1      High on a trailer beat
+=================  ===  =====  ===================================================
+
+APB4 register port
+~~~~~~~~~~~~~~~~~~
+
+===========  ===  =====  =========================================================
+Port         Dir  Width  Description
+===========  ===  =====  =========================================================
+``psel``     in   1
+``penable``  in   1
+``pwrite``   in   1
+``paddr``    in   12     Byte address, bits 1:0 ignored
+``pwdata``   in   32
+``pstrb``    in   4      A write with ``pstrb`` other than 4'hF is not performed
+                         and gets ``pslverr``
+``pprot``    in   3      Ignored
+``prdata``   out  32
+``pready``   out  1      One wait state: every access completes in its second
+                         access cycle
+``pslverr``  out  1      Set for an address outside the register map and for a
+                         write with a partial ``pstrb``
+===========  ===  =====  =========================================================
+
+AXI4 table port
+~~~~~~~~~~~~~~~
+
+The table port is an AXI4 slave with 24-bit addresses, 64-bit data and 4-bit IDs. It
+has the five channels with the signals below. ``AxLOCK``, ``AxCACHE``, ``AxPROT``,
+``AxQOS`` and ``AxREGION`` are not present, and the slave behaves as if they were zero.
+
+==================================================  ===  ====================
+Port                                                Dir  Width
+==================================================  ===  ====================
+``s_axi_awid``, ``s_axi_awaddr``, ``s_axi_awlen``,  in   4, 24, 8, 3, 2
+``s_axi_awsize``, ``s_axi_awburst``
+``s_axi_awvalid`` / ``s_axi_awready``               in   1 / out 1
+``s_axi_wdata``, ``s_axi_wstrb``, ``s_axi_wlast``   in   64, 8, 1
+``s_axi_wvalid`` / ``s_axi_wready``                 in   1 / out 1
+``s_axi_bid``, ``s_axi_bresp``                      out  4, 2
+``s_axi_bvalid`` / ``s_axi_bready``                 out  1 / in 1
+``s_axi_arid``, ``s_axi_araddr``, ``s_axi_arlen``,  in   4, 24, 8, 3, 2
+``s_axi_arsize``, ``s_axi_arburst``
+``s_axi_arvalid`` / ``s_axi_arready``               in   1 / out 1
+``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``,    out  4, 64, 2, 1
+``s_axi_rlast``
+``s_axi_rvalid`` / ``s_axi_rready``                 out  1 / in 1
+==================================================  ===  ====================
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low, and for two
+cycles after it rises while the deassertion is synchronized, the block accepts no
+transfer on any port: ``s_axis_tready``, ``s_axi_awready``, ``s_axi_wready`` and
+``s_axi_arready`` are low, ``pready`` is low, and ``m_axis_tvalid``, ``s_axi_bvalid``
+and ``s_axi_rvalid`` are low. ``irq`` is low.
+
+Reset returns every piece of control state to its reset value. The FIFOs are emptied,
+so a view in progress is lost without a trailer and without being counted. Every
+register takes the reset value of the register map, the counters and interrupt status
+are cleared, every bank pointer points to bank 0, every bank complete bit and every
+valid bit is clear, captures and the tracker are idle and own nothing, and no swap is
+pending. The table, accumulator and history memories are not cleared. Nothing reads
+them before it has written them, because a table whose valid bit is clear reads as
+identity.
+
+A transfer offered in the first cycle in which a port is ready again is served
+normally.
+
+Input stream
+------------
+
+View framing
+~~~~~~~~~~~~
+
+A view is a header beat, ``NUM_CHAN`` sample beats and a trailer beat. A beat with
+``s_axis_tuser`` high is a header whatever ``s_axis_tlast`` is. A beat with
+``s_axis_tlast`` high and ``s_axis_tuser`` low is a trailer. Every other beat is a
+sample.
+
+Header word:
+
+=====  =========  ================================================================
+Bits   Field      Description
+=====  =========  ================================================================
+15:0   VIEW       View number, incrementing by one per view and wrapping at 2^16
+16     KV         kV tag. In DE it selects the table set (0 or 1). Ignored in SE.
+31:17  reserved   Ignored, and covered by the CRC
+=====  =========  ================================================================
+
+Sample word:
+
+=====  =========  ================================================================
+Bits   Field      Description
+=====  =========  ================================================================
+19:0   CODE       Unsigned converter code
+22:20  TAG        Slice that converted the sample, as reported by the converter
+31:23  reserved   Ignored, and covered by the CRC
+=====  =========  ================================================================
+
+Trailer word: the CRC-32 of the view's header beat and every sample beat that followed
+it, including samples that were dropped as extra. Each beat enters the CRC as four
+bytes, least significant byte first. The CRC is the IEEE 802.3 CRC-32: polynomial
+0x04C11DB7 in reflected form (0xEDB88320), initial value 0xFFFFFFFF, reflected input
+and output, final XOR 0xFFFFFFFF. It equals ``zlib.crc32`` of the little-endian byte
+string of the beats.
+
+Framing rules
+~~~~~~~~~~~~~
+
+Ingest is either inside a view or outside. The rules below give every case.
+
+================================  ===============================================
+Beat arrives                      Result
+================================  ===============================================
+Header, outside a view            Opens a view.
+Header, inside a view             Closes the open view with status NO_TRAILER
+                                  (and SHORT or LONG as its sample count says),
+                                  then opens the new view. The closing trailer is
+                                  generated by the block. Input ready can be low
+                                  for one cycle.
+Sample, inside a view, fewer      Forwarded as channel c, the number of samples
+than ``NUM_CHAN`` so far          already forwarded in this view.
+Sample, inside a view, after      Dropped. The view gets status LONG.
+``NUM_CHAN`` samples
+Trailer, inside a view            Closes the view. The CRC is compared. The view
+                                  is SHORT if it has fewer than ``NUM_CHAN``
+                                  samples.
+Sample or trailer, outside        Dropped and counted (ORPHAN).
+================================  ===============================================
+
+A view is counted once (VIEW_IN) when it opens and produces exactly one output view: a
+header, one beat for each forwarded sample, and one trailer. The only exception is a
+view that opens while ``CTRL.ENABLE`` is 0. It is dropped whole and counted
+(VIEW_DROPPED), but every check below still runs on it and its events are counted.
+``CTRL.ENABLE`` is sampled when a header opens a view.
+
+Checks
+~~~~~~
+
+=========================  ==========================================================
+Check                      Rule
+=========================  ==========================================================
+CRC                        At a received trailer, status CRC_ERR is set when the
+                           trailer word differs from the CRC of the view. A view
+                           closed by a header has no CRC result and CRC_ERR is clear.
+View-number gap            Evaluated at a received trailer whose CRC is good, because
+                           a corrupted header must not count as a gap. When an
+                           expected number is known and VIEW differs from it, the
+                           view gets status GAP, GAP is counted once and MISSING is
+                           counted by (VIEW - expected) mod 2^16. The expected number
+                           then becomes VIEW + 1. After a CRC failure or a view
+                           closed without a trailer the expected number, if known,
+                           advances by one. After reset no number is expected until
+                           the first view with a good CRC.
+Same kV twice (DE only)    At a header, when the previous view opened since reset had
+                           the same KV. The view gets status KV_SEQ and uses the set
+                           of its own tag.
+Slice tag                  A sample whose TAG differs from ``(c + v) mod 8`` is flagged
+                           TAG_ERR. The block uses the computed slice, not the tag.
+Saturation                 A sample with ``CODE >= SAT_LEVEL`` is flagged SAT_IN.
+Stuck code                 See below. The sample is flagged STUCK.
+=========================  ==========================================================
+
+Stuck detection keeps a history entry per channel: the low 11 bits of the last code and
+a run count of 5 bits. There are two history banks. The k-th view opened since reset
+(counting from 0, dropped views included) writes bank ``k mod 2`` and reads the other
+bank. For each forwarded sample of channel c:
+
+* If the other bank is primed, the previous entry is read from it. A bank is primed
+  once a view that forwarded all ``NUM_CHAN`` samples has written it since reset.
+* The new run is the previous run plus one (saturating at 31) when the other bank is
+  primed and the previous entry's 11 bits equal ``CODE[10:0]``, and 0 otherwise.
+* The sample is STUCK when ``STUCK_VIEWS`` is not 0 and the new run is at least
+  ``STUCK_VIEWS``.
+* The entry ``{CODE[10:0], run}`` is written to the view's own bank.
+
+Dropped extra samples are neither checked nor written. A channel that a short view did
+not deliver keeps its older entry in that bank.
+
+Link burst limit
+~~~~~~~~~~~~~~~~
+
+The link deserializers spread a view over the view period. In any window of W
+consecutive cycles they deliver at most ``185 + 0.82 W`` beats. With the output ready
+low in at most 10% of cycles, chosen at random, ``s_axis_tready`` stays high for every
+input that keeps this limit. Input beyond the limit gets backpressure and loses
+nothing.
+
+Output stream
+-------------
+
+Every output view is a header, its samples in channel order and a trailer, and views
+leave in the order they arrived. The header word is the input header word unchanged.
+
+Sample word:
+
+=====  =========  ================================================================
+Bits   Field      Description
+=====  =========  ================================================================
+23:0   VALUE      Corrected sample, two's complement
+24     SAT_IN     Input code at or above ``SAT_LEVEL``
+25     STUCK      Stuck code
+26     TAG_ERR    Slice tag differed from the computed slice
+27     UNCAL      A table of the view's set was not valid, so identity was used
+28     BAD        The flat table marks the channel bad, or its valid gain lies
+                   outside [``GAIN_MIN``, ``GAIN_MAX``]
+29     SAT_OUT    VALUE was saturated
+30     INTERP     VALUE was replaced by interpolation
+31     INTERP_F   The channel needed interpolation but had no good neighbour in
+                   its row, so VALUE is its own corrected value
+=====  =========  ================================================================
+
+Trailer word:
+
+=====  ===========  ==============================================================
+Bits   Field        Description
+=====  ===========  ==============================================================
+0      CRC_ERR      The trailer word did not match the CRC
+1      SHORT        Fewer than ``NUM_CHAN`` samples
+2      LONG         Extra samples were dropped
+3      NO_TRAILER   The view was closed by the next header
+4      GAP          View-number gap before this view
+5      KV_SEQ       Same kV tag as the previous view (DE)
+6      DARK_BANK    Dark bank used by this view
+7      FLAT_BANK    Flat bank used by this view
+8      SLICE_BANK   Slice bank used by this view
+9      SET          Table set used by this view
+10     DARK_VALID   The dark table used was valid
+11     FLAT_VALID   The flat table used was valid
+12     SLICE_VALID  The slice table used was valid
+15:13  reserved     Zero
+31:16  SAMPLES      Number of sample beats in this output view
+=====  ===========  ==============================================================
+
+A view is usable for calibration and tracking when CRC_ERR, SHORT, LONG and
+NO_TRAILER are all clear.
+
+Correction arithmetic
+---------------------
+
+For sample c of view v with code X, the set is the view's set and the slice is
+``s = (c + v) mod 8``. The tables give, for that set:
+
+===========  ==================================  ========================  ========
+Value        Meaning                             Format                    Identity
+===========  ==================================  ========================  ========
+O            Channel offset (dark table)         unsigned, 24 bits, LSB    0
+                                                 2^-4
+G, B         Channel gain and bad flag (flat)    unsigned, 24 bits, LSB    2^22, 0
+                                                 2^-22
+o            Slice offset (slice table)          signed, 16 bits, LSB 2^-4 0
+g            Slice gain (slice table)            unsigned, 24 bits, LSB    2^23
+                                                 2^-23
+===========  ==================================  ========================  ========
+
+A table whose valid bit is clear gives its identity values, and every reader sees the
+same values: the datapath, the capture engines and the tracker. The integer arithmetic
+is exact:
+
+.. code-block:: text
+
+   diff   = 16*X - O - o                          (signed, LSB 2^-4)
+   scaled = floor((diff * g + 2^20) / 2^21)        (signed, LSB 2^-6)
+   full   = floor((scaled * G + 2^27) / 2^28)      (signed, LSB 1)
+   VALUE  = min(max(full, -2^23), 2^23 - 1)        SAT_OUT when clipped
+
+``floor`` rounds towards minus infinity, so the additions round half up. The result
+is within 1 LSB of the real-valued ``(X - O/16 - o/16) * (g/2^23) * (G/2^22)``
+rounded to the nearest integer.
+
+BAD is set when the flat table is valid and B is set, or when the flat table is valid,
+B is clear and G lies outside [``GAIN_MIN``, ``GAIN_MAX``]. The latter case is counted
+(GAIN_CLAMP) for every such sample, because the clamp registers can change after a
+table was committed. VALUE is computed with the stored gain in every case.
+
+Tables
+------
+
+Sets, banks and formats
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each set has a dark table (O per channel) and a flat table (G and B per channel). There
+is one slice table (o and g for each of the eight slices of every converter), and in DE
+each of its entries holds both sets. Each of these tables has two banks. At any time
+one bank is active and the other is the shadow. The datapath reads only active banks,
+and writes go only to shadow banks.
+
+Each bank has a complete bit. A table is valid when its active bank is complete. A
+bank becomes complete when a capture pass or a tracker walk has written all of it, or
+when you mark the shadow complete with the ``COMPLETE`` register. Any write to a bank by
+AXI clears its complete bit.
+
+In DE the set of a view is its header's KV bit. In SE the set is always 0.
+
+Table address map
+~~~~~~~~~~~~~~~~~
+
+Every table entry occupies one 64-bit word of the AXI address space.
+
+========  ========================================================================
+Bits      Field
+========  ========================================================================
+23        Must be 0
+22:20     Region: 0 dark, 1 flat, 2 slice, 3 converter enable mask, others
+          undefined
+19        Set
+18        Bank (the physical bank, 0 or 1, not its role)
+17:3      Index: the channel (dark, flat), ``8 * converter + slice`` (slice), or
+          the mask word (mask)
+2:0       Must be 0
+========  ========================================================================
+
+======  ============================================================================
+Region  Entry layout of the 64-bit word
+======  ============================================================================
+Dark    bits 23:0 O. Other bits read 0 and are ignored on write.
+Flat    bits 23:0 G, bit 31 B. Other bits read 0 and are ignored on write.
+Slice   bits 15:0 o, bits 55:32 g, for the set of address bit 19. Other bits read
+        0 and are ignored on write.
+Mask    bit b of word w enables the tracker for converter ``64 w + b``. Bits of
+        converters at or beyond ``NUM_CONV`` read 0. Set and bank bits must be 0.
+        Reset value: every converter enabled.
+======  ============================================================================
+
+An address is undefined when bit 23 or bits 2:0 are set, the region is 4 to 7, the set
+is ``NUM_SETS`` or more, the index is at or beyond the table's size (``NUM_CHAN``,
+``8 * NUM_CONV`` or ``ceil(NUM_CONV / 64)``), or bits 19:18 are not 0 in the mask
+region.
+
+AXI transactions
+~~~~~~~~~~~~~~~~
+
+The slave serves one burst at a time. When a write and a read address are both
+waiting, the one accepted first is served first, and when both arrive in the same
+cycle the write goes first. A burst is served beat by beat, and each beat is decoded at
+its own address (start address plus 8 per beat).
+
+========================  ==========================================================
+Case                      Response
+========================  ==========================================================
+``AxBURST`` not INCR or   SLVERR for every beat, nothing written, read data zero
+``AxSIZE`` not 3
+Beat at an undefined      DECERR for that beat, nothing written, read data zero
+address
+Write beat with ``WSTRB`` SLVERR, nothing written
+other than 8'hFF
+Write to an active bank   SLVERR, nothing written
+Write to a shadow owned   SLVERR, nothing written
+by a capture or the
+tracker
+Write to a shadow with a  SLVERR, nothing written
+swap pending
+Flat write with G outside OKAY. The entry is stored with B set and counted
+[``GAIN_MIN``,            (AXI_GAIN_BAD).
+``GAIN_MAX``]
+Any other write           OKAY, written
+Any read                  OKAY with the stored entry, which is the raw memory
+                          content, not identity
+========================  ==========================================================
+
+A write burst gets one response, the worst of its beats (DECERR over SLVERR over
+OKAY). A read burst gets a response per beat. Every beat answered with SLVERR or
+DECERR is counted (AXI_ERROR).
+
+Where two requesters meet on one table memory, the outcome is fixed:
+
+===================================  =============================================
+Meeting                              Outcome
+===================================  =============================================
+AXI read of an active bank and the   The datapath reads. The AXI read waits for a
+datapath                             cycle in which the datapath does not read that
+                                     memory, so it can wait while a view streams.
+AXI read of a shadow bank and the    The owner writes. The AXI read waits for a
+owner's write (capture pass or       cycle without an owner write. It returns the
+tracker walk)                        old or the new entry, never a mix.
+AXI write and AXI read of one        Served in the order of the rule above. A read
+address                              issued after the write's response returns the
+                                     written entry.
+Capture's prior read and the         The datapath reads first, the capture waits.
+datapath
+Tracker's slice read and the         The datapath reads first, the tracker waits.
+datapath
+===================================  =============================================
+
+Swaps, ownership and locks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A swap exchanges the active and shadow banks of one table. The SWAP, COMPLETE and
+table status registers use this bit vector:
+
+====  =====================
+Bit   Table
+====  =====================
+0     Dark table, set 0
+1     Flat table, set 0
+2     Dark table, set 1 (DE)
+3     Flat table, set 1 (DE)
+4     Slice table
+====  =====================
+
+You request a swap by writing 1 to its bit of ``SWAP``. The request is refused when the
+table's shadow is owned by a capture or the tracker, or when it is the dark table of a
+set with an armed capture. A refused request is counted (CMD_REFUSED, once per register
+write) and leaves nothing pending. An accepted request is pending until it is taken.
+
+A pending swap is taken in the first cycle in which no view is open at the table-read
+stage of the datapath: at once when no view is open, and otherwise when the open view's
+trailer passes that stage. The view in progress finishes on the old bank and every later
+view uses the new one. Taking a swap toggles the active bank, so the table's valid bit
+becomes the complete bit of its new active bank.
+
+Each shadow bank has at most one owner:
+
+==========  ===========================================================================
+Owner       Owns
+==========  ===========================================================================
+Capture     From arm until the capture ends (done, failed or aborted): the shadow of
+            the captured table of its set. It also locks the dark table of its set,
+            so a dark swap of that set is refused.
+Tracker     The slice shadow while ``CTRL.TRACK_ENABLE`` is 1.
+AXI         Every shadow that neither of the above owns.
+==========  ===========================================================================
+
+``COMPLETE`` marks the shadow of each table whose bit is written as 1 complete. It is
+refused and counted (CMD_REFUSED) for a shadow owned by a capture or the tracker.
+
+Calibration
+-----------
+
+Captures
+~~~~~~~~
+
+One capture runs at a time. You choose the mode and set in ``CAP_CFG``, the number of
+frames N in ``CAP_FRAMES`` and arm it with ``CAP_CMD.ARM``. Arming is refused
+(ARM_REFUSED, with the reason in ``CAP_STATUS.RESULT``) when a capture is already
+armed, when a swap of the captured table or of the set's dark table is pending, when N
+is outside 64 to 1,024 or the set does not exist, or, for a mean dark or a flat capture,
+when the set's dark table is not valid.
+
+An armed capture uses every usable view of its set. A frame is accepted at its trailer
+when the view is usable, its set matches and, for a dark capture, it was not a leakage
+frame. A frame that is not accepted is discarded (FRAME_DISCARD) and costs nothing, the
+last frame of a capture included. After N accepted frames the capture runs its pass
+over every channel, writes the shadow table, marks it complete and ends with state DONE
+(CAP_DONE). When ``CAP_DISCARD_LIMIT`` frames have been discarded first, it ends with
+state FAILED (CAP_ERROR) and the shadow is not marked complete. ``CAP_CMD.ABORT`` ends
+an armed capture at once with result ABORTED. A view that is in progress when a capture
+is armed is not used. You then swap the table in with ``SWAP``.
+
+Dark capture
+~~~~~~~~~~~~
+
+A mean-mode dark capture accumulates, per channel, ``e = 16*X - o - O`` (the datapath's
+``diff``), where O is the channel's active offset, the prior. A sample is left out and
+counts as a reject of its channel (DARK_OUTLIER) when it is flagged SAT_IN, STUCK or
+TAG_ERR, or when ``|e| > DARK_DISTANCE``. A frame is a leakage frame (LEAK_FRAME) when
+more than ``LEAK_COUNT`` shielded channels have ``e > LEAK_THRESHOLD``. The pass sets,
+for a channel with sum S and k rejects over N frames,
+
+.. code-block:: text
+
+   O' = O + round(S / (N - k))
+
+with the division done by the reciprocal unit. A channel whose reject count has reached
+``REJECT_LIMIT`` keeps its prior O and is counted (REJECT_LIMIT). ``O'`` is clamped to
+the offset range.
+
+A minimum-mode dark capture needs no prior. Each channel keeps the minimum of
+``16*X - o`` over its unflagged samples, and the pass writes it, clamped to the offset
+range, as O. Spikes and tube leakage only add charge, so they cannot reach the minimum.
+You use it once after reset, swap its table in and then run a mean capture.
+
+The charge-injection channels must not inject during dark frames, because their offset
+would absorb the injected charge. Switch injection off for dark captures and on for
+flat captures and scans.
+
+Flat capture
+~~~~~~~~~~~~
+
+A flat capture accumulates, per channel, ``p = floor((scaled + 32) / 64)``, the
+offset-corrected sample after the slice gain rounded to an integer, in a saturating
+32-bit sum S. Any flagged sample (SAT_IN, STUCK or TAG_ERR) sets the channel's sticky
+flag. The pass computes, for each channel,
+
+.. code-block:: text
+
+   bad  when S <= N * FLAT_MIN                (FLAT_LOW, no reciprocal taken)
+   bad  when the sticky flag is set           (FLAT_STICKY)
+   G    = FLAT_TARGET * N * recip(S)          (LSB 2^-22)
+   bad  when G is outside [GAIN_MIN, GAIN_MAX], and G is clamped into it
+                                              (FLAT_CLAMP)
+
+and writes G and B into the shadow flat table. The reciprocal has a relative error
+below 2^-22 for every sum.
+
+Tracker
+-------
+
+While ``CTRL.TRACK_ENABLE`` is 1 the tracker updates the slice table. In view v it
+stages, for every converter, the readings of its two shielded channels
+``r = 16*X - O`` (LSB 2^-4) and the corrected value q of its injection channel, each
+with its slice ``(c + v) mod 8``. At the trailer the view is used when it is usable.
+Otherwise it is frozen and counted (TRK_FROZEN). Within a usable view a converter gets
+no update and is counted (TRK_SKIP_CONV) when one of its three readings is flagged, when
+``|r - o| > TRK_OFS_LIMIT`` for a shielded reading, when
+``|TRK_INJ_TARGET - q| > TRK_INJ_LIMIT``, or when its bit in the converter enable mask
+is clear.
+
+Updates are made from one view in every ``TRK_INTERVAL`` usable views. During the next
+view the tracker walks every converter. It reads the active slice entry (identity when
+the slice table is not valid), and updates it:
+
+.. code-block:: text
+
+   o(s)  += clamp(asr(r - o(s), k), +-TRK_OFS_STEP)            for each shielded reading
+   g(s)  += clamp(asr((TRK_INJ_TARGET - q) * TRK_INJ_RECIP, 24 + k),
+                  +-TRK_GAIN_STEP)                              for the injection reading
+   g(s)   = min(max(g(s), TRK_GAIN_MIN), TRK_GAIN_MAX)
+
+where k is ``TRK_CFG.SHIFT``, ``asr`` is an arithmetic shift right (rounding towards
+minus infinity) and ``TRK_INJ_RECIP = round(2^47 / TRK_INJ_TARGET)``. The offset steps
+go to the view's own set. In DE the gain step goes to that slice's gain in both sets. A
+converter without an update is copied unchanged. The tracker writes the whole entry to
+the shadow slice bank, and when every converter is written the bank is complete and a
+slice swap is requested. It is taken at the next view boundary, so an update from view
+v is in effect from view v + 2.
+
+Bad-channel handler
+-------------------
+
+A channel is bad for interpolation when its sample is flagged BAD, STUCK or TAG_ERR.
+While ``CTRL.INTERP_ENABLE`` is 1, a bad channel's VALUE is replaced by the average
+``floor((left + right + 1) / 2)`` of the nearest good channels to its left and right in
+the same row and of the same view, and INTERP is set. With a good channel on one side
+only, VALUE is that channel's value and INTERP is set. With none, VALUE is the channel's
+own corrected value and INTERP_F is set (INTERP_FAIL). A short view's last row is
+interpolated within the samples that arrived.
+
+Registers
+---------
+
+Every register is 32 bits wide at a word address. Reserved bits read 0 and are ignored
+on write. An access to an address that is not in the table gets ``pslverr``, a write
+to it changes nothing and a read returns 0. RW registers read back what was written,
+within their fields. A W1 command bit acts when written as 1 and reads as the value
+stated.
+
+=======  =================  ====  ============================================  ==========
+Offset   Name               Type  Fields                                        Reset
+=======  =================  ====  ============================================  ==========
+0x000    ID                 RO    31:0 0x56484301                               0x56484301
+0x004    BUILD              RO    1:0 NUM_SETS, 25:16 NUM_CONV                  build
+0x008    CTRL               RW    0 ENABLE, 1 TRACK_ENABLE, 2 INTERP_ENABLE     0x4
+0x00C    STATUS             RO    0 VIEW_OPEN, 1 CAPTURE_ACTIVE,                0
+                                  2 TRACKER_BUSY, 3 INPUT_EMPTY,
+                                  4 OUTPUT_EMPTY, 5 SWAP_PENDING
+0x010    SWAP               W1    4:0 request swap; reads the pending swaps     0
+0x014    COMPLETE           W1    4:0 mark shadow complete; reads the shadow    0
+                                  complete bits
+0x018    TABLE_ACTIVE       RO    4:0 active bank of each table                 0
+0x01C    TABLE_VALID        RO    4:0 valid bit of each table                   0
+0x020    TABLE_OWNER        RO    4:0 shadow owned by a capture or the          0
+                                  tracker, 12:8 table locked by a capture
+0x024    SAT_LEVEL          RW    19:0                                          0xFFFFF
+0x028    STUCK_VIEWS        RW    4:0, 0 turns stuck detection off              16
+0x02C    GAIN_MIN           RW    23:0, LSB 2^-22                               0x100000
+0x030    GAIN_MAX           RW    23:0, LSB 2^-22                               0xFFFFFF
+0x040    CAP_CFG            RW    1:0 MODE (0 dark mean, 1 dark minimum,        0
+                                  2 flat), 4 SET
+0x044    CAP_FRAMES         RW    10:0 N                                        256
+0x048    CAP_CMD            W1    0 ARM, 1 ABORT; reads 0                       0
+0x04C    CAP_STATUS         RO    2:0 STATE (0 idle, 1 armed, 2 pass, 3 done,   0
+                                  4 failed), 7:4 RESULT (0 none, 1 ok,
+                                  2 no prior, 3 busy, 4 bad config,
+                                  5 discard limit, 6 aborted),
+                                  26:16 accepted frames
+0x050    CAP_DISCARDED      RO    10:0 frames discarded by the capture          0
+0x054    CAP_DISCARD_LIMIT  RW    10:0                                          64
+0x058    DARK_DISTANCE      RW    16:0, LSB 2^-4                                0x1000
+0x05C    LEAK_THRESHOLD     RW    16:0, LSB 2^-4                                0x400
+0x060    LEAK_COUNT         RW    10:0                                          0
+0x064    REJECT_LIMIT       RW    5:0                                           32
+0x068    FLAT_TARGET        RW    19:0, LSB 1                                   0x80000
+0x06C    FLAT_MIN           RW    19:0, LSB 1                                   0x100
+0x080    TRK_CFG            RW    3:0 SHIFT, 15:8 INTERVAL (an even value is    0x0102
+                                  stored as the next odd value)
+0x084    TRK_OFS_LIMIT      RW    19:0, LSB 2^-4                                0x1000
+0x088    TRK_INJ_LIMIT      RW    19:0, LSB 1                                   0x1000
+0x08C    TRK_OFS_STEP       RW    15:0, LSB 2^-4                                0x10
+0x090    TRK_GAIN_STEP      RW    23:0, LSB 2^-23                               0x4000
+0x094    TRK_GAIN_MIN       RW    23:0, LSB 2^-23                               0x780000
+0x098    TRK_GAIN_MAX       RW    23:0, LSB 2^-23                               0x880000
+0x09C    TRK_INJ_TARGET     RW    19:0, LSB 1                                   0x40000
+0x0A0    TRK_INJ_RECIP      RW    31:0                                          0x20000000
+0x0A4    TRK_STATUS         RO    0 WALKING, 1 SWAP_PENDING                     0
+0x100    IRQ_STATUS         W1C   31:0, bit i set by event i                    0
+0x104    IRQ_ENABLE         RW    31:0                                          0
+0x200    COUNT_0 ...        RC    31:0 saturating count of event i, at          0
+ +4 i    COUNT_31                 ``0x200 + 4 i``; any write clears it
+=======  =================  ====  ============================================  ==========
+
+``TRK_CFG.INTERVAL`` of 0 is stored as 1.
+
+Events
+------
+
+Each event has a saturating 32-bit counter and an interrupt status bit with the same
+index. A status bit is set when its event occurs and cleared by writing 1 to it. An
+event that occurs in the cycle of the clearing write sets the bit again.
+
+=====  ==============  ================================================================
+Index  Event           Occurs
+=====  ==============  ================================================================
+0      CRC_ERR         at a received trailer whose CRC does not match
+1      GAP             at a view with status GAP
+2      MISSING         at a view with status GAP, counting the missing views
+3      SHORT           at a view closed with fewer than ``NUM_CHAN`` samples
+4      LONG            at a view with dropped extra samples
+5      NO_TRAILER      at a view closed by the next header
+6      ORPHAN          for each beat outside a view
+7      TAG_ERR         for each sample with a wrong slice tag
+8      SAT             for each sample flagged SAT_IN
+9      STUCK           for each sample flagged STUCK
+10     KV_SEQ          at a header with status KV_SEQ
+11     VIEW_DROPPED    at a view dropped while ``CTRL.ENABLE`` is 0
+12     GAIN_CLAMP      for each sample whose valid gain lies outside the clamp
+13     AXI_ERROR       for each AXI beat answered with SLVERR or DECERR
+14     AXI_GAIN_BAD    for each flat write stored as bad because of the clamp
+15     CMD_REFUSED     for each refused SWAP or COMPLETE write
+16     DARK_OUTLIER    for each sample left out of a dark capture
+17     LEAK_FRAME      for each leakage frame
+18     FRAME_DISCARD   for each frame discarded by a capture
+19     REJECT_LIMIT    for each channel that kept its prior
+20     FLAT_LOW        for each channel bad because of a low flat sum
+21     FLAT_CLAMP      for each channel bad because its gain was clamped
+22     FLAT_STICKY     for each channel bad because of a flagged flat sample
+23     CAP_ERROR       when a capture fails
+24     ARM_REFUSED     for each refused arm
+25     TRK_FROZEN      for each view not usable by the tracker
+26     TRK_SKIP_CONV   for each converter skipped in a usable view
+27     INTERP_FAIL     for each sample flagged INTERP_F
+28     CAP_DONE        when a capture completes
+29     TRK_SWAP        when the tracker requests a slice swap
+30     VIEW_OUT        at each trailer sent on the output
+31     VIEW_IN         at each view opened
+=====  ==============  ================================================================
+
+The views satisfy ``VIEW_IN = VIEW_OUT + VIEW_DROPPED`` once the block is idle.
