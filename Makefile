@@ -1,0 +1,34 @@
+# Vihren-CAL build targets
+
+PYTHON ?= python3
+BUILDS ?= se de
+ELAB_NUM_CONV ?= 4 512
+TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)
+PYTEST_ARGS ?=
+MUTANT_ARGS ?=
+SYNTH_ARGS ?=
+
+.PHONY: lint test elab mutants synth clean
+
+lint:
+	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
+
+test:
+	$(PYTHON) -m pytest -v -p no:cacheprovider -n $(TEST_JOBS) $(PYTEST_ARGS) dv
+
+elab:
+	VHC_BUILDS="$(BUILDS)" VHC_ELAB_NUM_CONV="$(ELAB_NUM_CONV)" scripts/elab.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
+
+synth:
+	@if [ ! -x syn/run_synth.sh ]; then \
+	  echo "synth: syn/run_synth.sh is missing, so there is no synthesis flow to run" >&2; \
+	  exit 1; \
+	fi
+	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_ARGS) || exit 1; done
+
+clean:
+	rm -rf build/sim build/elab build/mutants build/synth build/venv build/pip-cache
+	find dv scripts -name __pycache__ -type d -prune -exec rm -rf {} +
