@@ -322,6 +322,6 @@ package vhc_pkg;
   localparam int unsigned RECIP_IN_W = 32;
   localparam int unsigned RECIP_MANT_W = 25;
   localparam int unsigned RECIP_EXP_W = 5;
-  localparam int unsigned RECIP_LAT = 9;
+  localparam int unsigned RECIP_LAT = 10;
 
 endpackage
