@@ -1,0 +1,30 @@
+// Stuck-code history checker
+
+module vhc_ingest_stuck_chk #(
+    localparam int unsigned BANKS  = 2,
+    localparam int unsigned HALVES = 2
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [BANKS-1:0]             primed,
+    input logic [BANKS-1:0][HALVES-1:0] ram_read,
+    input logic [BANKS-1:0][HALVES-1:0] ram_write
+);
+
+  // A single-port half never has a read and a write in one cycle
+  no_read_write_meeting :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_read & ram_write) == '0);
+
+  // Reads only from a bank that a complete view has written
+  read_only_primed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ram_read[0] == '0) || primed[0]) && ((ram_read[1] == '0) || primed[1]));
+
+  // One lookup and one write at most per cycle
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_read));
+
+  one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_write));
+
+endmodule
