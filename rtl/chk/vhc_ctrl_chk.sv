@@ -1,0 +1,134 @@
+// Register block checker
+
+module vhc_ctrl_chk
+  import vhc_pkg::*;
+#(
+    parameter  int unsigned NUM_SETS      = 1,
+    localparam int unsigned COUNT_W       = 32,
+    localparam int unsigned COUNT_INDEX_W = $clog2(EVENTS)
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      psel,
+    input logic                                      penable,
+    input logic                                      pwrite,
+    input logic     [   APB_ADDR_W-1:0]              paddr,
+    input logic     [   APB_DATA_W-1:0]              pwdata,
+    input logic     [              3:0]              pstrb,
+    input logic     [   APB_DATA_W-1:0]              prdata,
+    input logic                                      pready,
+    input logic                                      pslverr,
+    input cfg_t                                      ctrl_cfg,
+    input logic                                      ctrl_table_swap_valid,
+    input tbl_vec_t                                  ctrl_table_swap_tables,
+    input logic                                      ctrl_table_complete_valid,
+    input tbl_vec_t                                  ctrl_table_complete_tables,
+    input logic                                      ctrl_capture_arm,
+    input logic                                      ctrl_capture_abort,
+    input logic                                      counter_clear_valid,
+    input logic     [COUNT_INDEX_W-1:0]              counter_clear_index,
+    input logic     [       EVENTS-1:0][COUNT_W-1:0] counter_counts,
+    input logic     [   APB_DATA_W-1:0]              irq_status,
+    input logic     [   APB_DATA_W-1:0]              irq_enable,
+    input logic                                      irq
+);
+
+  localparam tbl_vec_t TABLE_EXISTS = (NUM_SETS > 1) ? 5'b11111 : 5'b10011;
+
+  // Outputs known out of reset
+  pready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready));
+
+  pslverr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pslverr));
+
+  prdata_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite |-> !$isunknown(prdata));
+
+  pulses_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {ctrl_table_swap_valid, ctrl_table_complete_valid, ctrl_capture_arm, ctrl_capture_abort, irq}
+  ));
+
+  cfg_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ctrl_cfg));
+
+  // Requester holds the access until it completes
+  access_held :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+      {pwrite, paddr, pwdata, pstrb}
+  ));
+
+  // One wait state
+  ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  error_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  wait_in_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !$past(
+      psel && penable
+  ) |-> !pready);
+
+  ready_in_second_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+
+  ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq);
+
+  // Partial strobe refused
+  partial_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite && pstrb != 4'hF |-> pslverr);
+
+  // Configuration changes only after a completed write
+  cfg_written_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && pwrite && !pslverr) |=> $stable(
+      ctrl_cfg
+  ));
+
+  interval_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cfg.trk_interval[0]);
+
+  // Command pulses last one cycle and name only existing tables
+  swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_table_swap_valid |-> pready && (ctrl_table_swap_tables & ~TABLE_EXISTS) == '0
+      && ctrl_table_swap_tables != '0);
+
+  complete_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_table_complete_valid |-> pready && (ctrl_table_complete_tables & ~TABLE_EXISTS) == '0
+      && ctrl_table_complete_tables != '0);
+
+  capture_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_capture_arm || ctrl_capture_abort |-> pready && pwrite && !pslverr);
+
+  // Counters rise or saturate, and a clear empties them
+  // The clear is spelled out in each property, because Verilator 5.052 sampled a net
+  // declared inside this loop after the clock edge's updates and missed the clear.
+  for (genvar i = 0; i < EVENTS; i++) begin : g_count
+    count_never_decreases :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i))
+        |=> counter_counts[i] >= $past(
+        counter_counts[i]
+    ));
+
+    count_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i) |=> counter_counts[i] == '0);
+  end
+
+  // Interrupt follows the registered status and enable
+  irq_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) |(irq_status & irq_enable) |=> irq);
+
+  irq_lowered :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(irq_status & irq_enable)) |=> !irq);
+
+endmodule
