@@ -138,7 +138,10 @@ The block has one clock domain and one reset. While ``rst_n`` is low, and for tw
 cycles after it rises while the deassertion is synchronized, the block accepts no
 transfer on any port: ``s_axis_tready``, ``s_axi_awready``, ``s_axi_wready`` and
 ``s_axi_arready`` are low, ``pready`` is low, and ``m_axis_tvalid``, ``s_axi_bvalid``
-and ``s_axi_rvalid`` are low. ``irq`` is low.
+and ``s_axi_rvalid`` are low. ``irq`` is low. These outputs are guaranteed from the
+first rising edge of ``clk`` at which ``rst_n`` is low. Before that edge the internal
+reset may not have reached every flop, so a testbench that starts from random state
+checks them from that edge on.
 
 Reset returns every piece of control state to its reset value. The FIFOs are emptied,
 so a view in progress is lost without a trailer and without being counted. Every
@@ -376,6 +379,15 @@ bank becomes complete when a capture pass or a tracker walk has written all of i
 when you mark the shadow complete with the ``COMPLETE`` register. Any write to a bank by
 AXI clears its complete bit.
 
+The slice table keeps its complete bit per set. Each slice bank also has a written bit
+per set, which is set by every AXI write to that set's half of the bank and by every
+tracker walk, and cleared only by reset. ``COMPLETE`` marks a set's half of the slice
+shadow complete only when that half is written, and a tracker walk marks both halves
+complete. The slice table is valid for a set when the set's half of the active bank is
+complete. A half that was never written since reset therefore reads as identity even
+after the other set's half was uploaded, marked complete and swapped in. The slice
+table still has one bank pointer, one owner and one swap for all sets.
+
 In DE the set of a view is its header's KV bit. In SE the set is always 0.
 
 Table address map
@@ -484,7 +496,8 @@ Bit   Table
 4     Slice table
 ====  =====================
 
-You request a swap by writing 1 to its bit of ``SWAP``. The request is refused when the
+You request a swap by writing 1 to its bit of ``SWAP``. Bits of tables that the build
+does not have (2 and 3 in SE) are ignored by ``SWAP`` and ``COMPLETE`` and read 0. The request is refused when the
 table's shadow is owned by a capture or the tracker, or when it is the dark table of a
 set with an armed capture. A refused request is counted (CMD_REFUSED, once per register
 write) and leaves nothing pending. An accepted request is pending until it is taken.
@@ -517,44 +530,88 @@ Captures
 ~~~~~~~~
 
 One capture runs at a time. You choose the mode and set in ``CAP_CFG``, the number of
-frames N in ``CAP_FRAMES`` and arm it with ``CAP_CMD.ARM``. Arming is refused
-(ARM_REFUSED, with the reason in ``CAP_STATUS.RESULT``) when a capture is already
-armed, when a swap of the captured table or of the set's dark table is pending, when N
-is outside 64 to 1,024 or the set does not exist, or, for a mean dark or a flat capture,
-when the set's dark table is not valid.
+frames N in ``CAP_FRAMES`` and arm it with ``CAP_CMD.ARM``. The capture samples
+``CAP_CFG``, ``CAP_FRAMES``, ``CAP_DISCARD_LIMIT``, ``DARK_DISTANCE``,
+``LEAK_THRESHOLD``, ``LEAK_COUNT``, ``REJECT_LIMIT``, ``FLAT_TARGET``, ``FLAT_MIN``,
+``GAIN_MIN`` and ``GAIN_MAX`` when it is armed, so later writes apply to the next
+capture.
 
-An armed capture uses every usable view of its set. A frame is accepted at its trailer
-when the view is usable, its set matches and, for a dark capture, it was not a leakage
-frame. A frame that is not accepted is discarded (FRAME_DISCARD) and costs nothing, the
-last frame of a capture included. After N accepted frames the capture runs its pass
-over every channel, writes the shadow table, marks it complete and ends with state DONE
-(CAP_DONE). When ``CAP_DISCARD_LIMIT`` frames have been discarded first, it ends with
-state FAILED (CAP_ERROR) and the shadow is not marked complete. ``CAP_CMD.ABORT`` ends
-an armed capture at once with result ABORTED. A view that is in progress when a capture
-is armed is not used. You then swap the table in with ``SWAP``.
+An arm is refused and counted (ARM_REFUSED) in the cases below, tested in this order. A
+refused arm writes its reason to ``CAP_STATUS.RESULT`` and changes nothing else, so a
+capture that is running goes on.
+
+==========================================================  ==============
+Case                                                        RESULT
+==========================================================  ==============
+A capture is armed or in its pass                           3 (busy)
+MODE is 3, SET is not a set of the build, or N is outside   4 (bad config)
+64 to 1,024
+A swap of the captured table or of the set's dark table is  3 (busy)
+pending
+A mean dark or a flat capture, and the set's dark table is  2 (no prior)
+not valid
+==========================================================  ==============
+
+An accepted arm sets STATE to armed and RESULT to none and clears the accepted and
+discarded counts. From then until the capture ends, the capture owns the shadow of its
+table and locks the dark table of its set (``TABLE_OWNER``).
+
+A view is used by the capture when its header is accepted on ``s_axis`` in or after the
+cycle in which the write of ``CAP_CMD.ARM`` completes. A view whose header was accepted
+two or more cycles before that cycle is not used. A header accepted in the cycle just
+before it is used only when it closed an open view (NO_TRAILER). Views of the other set
+are not frames of the capture, so they are neither accepted nor discarded. Every other
+used view is a frame. A frame is accepted at its trailer when the view is usable and,
+for a mean dark capture, it is not a leakage frame. Otherwise it is discarded
+(FRAME_DISCARD) and costs nothing, the last frame of a capture included.
+
+After N accepted frames the capture runs its pass over every channel, writes the shadow
+table, marks it complete and ends with STATE done and RESULT ok (CAP_DONE). The capture
+fails at the discarded frame that brings ``CAP_DISCARDED`` to ``CAP_DISCARD_LIMIT`` (a
+limit of 0 acts as 1). STATE becomes failed and RESULT discard limit (CAP_ERROR), and the
+shadow is neither written nor marked complete. After a capture is done you swap the
+table in with ``SWAP``.
+
+``CAP_CMD.ABORT`` ends a capture in STATE armed at once, with STATE idle and RESULT
+aborted. It has no effect during the pass or when no capture is armed. A write with both
+ARM and ABORT set acts as an arm followed by an abort. STATE and the counts keep their
+values until the next accepted arm.
+
+The pass takes one channel per cycle. A mean dark pass reads the prior of each channel
+from the active dark table only in cycles in which the datapath does not read that
+table, so it runs slower while views of the set stream.
 
 Dark capture
 ~~~~~~~~~~~~
 
-A mean-mode dark capture accumulates, per channel, ``e = 16*X - o - O`` (the datapath's
-``diff``), where O is the channel's active offset, the prior. A sample is left out and
-counts as a reject of its channel (DARK_OUTLIER) when it is flagged SAT_IN, STUCK or
-TAG_ERR, or when ``|e| > DARK_DISTANCE``. A frame is a leakage frame (LEAK_FRAME) when
-more than ``LEAK_COUNT`` shielded channels have ``e > LEAK_THRESHOLD``. The pass sets,
-for a channel with sum S and k rejects over N frames,
+A mean-mode dark capture works on ``e = 16*X - o - O`` (the datapath's ``diff``, LSB
+2^-4), where O is the channel's active offset, the prior. A sample is left out and
+counts as a reject of its channel when it is flagged SAT_IN, STUCK or TAG_ERR, or when
+``|e| > DARK_DISTANCE``. DARK_OUTLIER counts every sample left out of every frame,
+including frames that are discarded later. A frame is a leakage frame when more than
+``LEAK_COUNT`` of its shielded channels, flagged or not, have ``e > LEAK_THRESHOLD``.
+LEAK_FRAME counts every leakage frame, whether or not the view is also unusable.
+
+Over the accepted frames each channel forms the sum S of e over its kept samples and
+its reject count k, which saturates at 63. The pass computes, with ``d = N - k``,
 
 .. code-block:: text
 
-   O' = O + round(S / (N - k))
+   O' = O                                                     when k >= REJECT_LIMIT
+   O' = min(max(O + floor((2*S + d) / (2*d)), 0), 2^24 - 1)   otherwise
 
-with the division done by the reciprocal unit. A channel whose reject count has reached
-``REJECT_LIMIT`` keeps its prior O and is counted (REJECT_LIMIT). ``O'`` is clamped to
-the offset range.
+where ``floor((2*S + d) / (2*d))`` is S / d rounded half up. The result is exact. The
+unit takes a first quotient from the reciprocal of d and corrects it by one where an
+exact remainder test requires, so the reciprocal's error never shows. Each channel that
+keeps its prior is counted (REJECT_LIMIT), and a ``REJECT_LIMIT`` of 0 keeps every
+prior.
 
-A minimum-mode dark capture needs no prior. Each channel keeps the minimum of
-``16*X - o`` over its unflagged samples, and the pass writes it, clamped to the offset
-range, as O. Spikes and tube leakage only add charge, so they cannot reach the minimum.
-You use it once after reset, swap its table in and then run a mean capture.
+A minimum-mode dark capture needs no prior. Each channel keeps the minimum m of
+``16*X - o`` (LSB 2^-4) over its unflagged samples in the accepted frames, and the pass
+writes ``O = min(max(m, 0), 2^24 - 1)``. A channel without any unflagged sample gets
+2^24 - 1. Flagged samples count as DARK_OUTLIER. There is no leakage test, because
+spikes and tube leakage only add charge and cannot reach the minimum. You use this mode
+once after reset, swap its table in and then run a mean capture.
 
 The charge-injection channels must not inject during dark frames, because their offset
 would absorb the injected charge. Switch injection off for dark captures and on for
@@ -564,52 +621,130 @@ Flat capture
 ~~~~~~~~~~~~
 
 A flat capture accumulates, per channel, ``p = floor((scaled + 32) / 64)``, the
-offset-corrected sample after the slice gain rounded to an integer, in a saturating
-32-bit sum S. Any flagged sample (SAT_IN, STUCK or TAG_ERR) sets the channel's sticky
-flag. The pass computes, for each channel,
+offset-corrected sample after the slice gain rounded to an integer, over every sample of
+the accepted frames. The sum S has 32 bits and saturates at -2^31 and 2^31 - 1. A
+flagged sample (SAT_IN, STUCK or TAG_ERR) still adds its p and sets the channel's sticky
+flag. With ``T = FLAT_TARGET`` the pass computes, for each channel,
 
 .. code-block:: text
 
-   bad  when S <= N * FLAT_MIN                (FLAT_LOW, no reciprocal taken)
-   bad  when the sticky flag is set           (FLAT_STICKY)
-   G    = FLAT_TARGET * N * recip(S)          (LSB 2^-22)
-   bad  when G is outside [GAIN_MIN, GAIN_MAX], and G is clamped into it
-                                              (FLAT_CLAMP)
+   low   when S <= N * FLAT_MIN:  G = GAIN_MAX and B = 1, no reciprocal is taken
+   else  n  = floor(log2 S), M = mantissa of the reciprocal of S
+         G0 = floor((T * N * M + 2^(1 + n)) / 2^(2 + n))          (LSB 2^-22)
+         G  = GAIN_MAX when G0 > GAIN_MAX, GAIN_MIN when G0 < GAIN_MIN, else G0
+         B  = 1 when the sticky flag is set or G0 lies outside [GAIN_MIN, GAIN_MAX]
 
-and writes G and B into the shadow flat table. The reciprocal has a relative error
-below 2^-22 for every sum.
+and writes G and B into the shadow flat table. The reciprocal guarantees
+``|M * S / 2^(24 + n) - 1| < 2^-22``, so G0 lies within ``T * N / S + 1/2`` LSB of the
+real quotient ``T * N * 2^22 / S``, which is 1.5 LSB for a gain of one. G0 is not
+bit-exact against the real quotient, and a model of it must allow this tolerance,
+including on which side of a clamp limit G0 falls. Each bad channel is counted once,
+under the first of FLAT_LOW (low), FLAT_STICKY (sticky flag) and FLAT_CLAMP (G0 outside
+the clamp).
 
 Tracker
 -------
 
-While ``CTRL.TRACK_ENABLE`` is 1 the tracker updates the slice table. In view v it
-stages, for every converter, the readings of its two shielded channels
-``r = 16*X - O`` (LSB 2^-4) and the corrected value q of its injection channel, each
-with its slice ``(c + v) mod 8``. At the trailer the view is used when it is usable.
-Otherwise it is frozen and counted (TRK_FROZEN). Within a usable view a converter gets
-no update and is counted (TRK_SKIP_CONV) when one of its three readings is flagged, when
-``|r - o| > TRK_OFS_LIMIT`` for a shielded reading, when
-``|TRK_INJ_TARGET - q| > TRK_INJ_LIMIT``, or when its bit in the converter enable mask
-is clear.
+While ``CTRL.TRACK_ENABLE`` is 1 the tracker follows slice offset and gain drift and
+updates the slice table, whose shadow it then owns. It stages three readings of every
+converter in a view, decides at the view's trailer whether to use the view, and walks the
+converters during the next view to write an updated slice table into the shadow bank.
 
-Updates are made from one view in every ``TRK_INTERVAL`` usable views. During the next
-view the tracker walks every converter. It reads the active slice entry (identity when
-the slice table is not valid), and updates it:
+Staging
+~~~~~~~
+
+A view is considered by the tracker when ``TRACK_ENABLE`` is 1 from the time its header
+leaves the datapath until its trailer does. A view during which tracking is off is
+neither used nor counted. In a considered view v the tracker stages, for every
+converter:
+
+=======  ================  =================  ==========================================
+Reading  Local channel     Slice              Value
+=======  ================  =================  ==========================================
+r_A      0 (shielded)      ``v mod 8``        ``16*X - O``, signed, LSB 2^-4
+r_B      1 (shielded)      ``(v + 1) mod 8``  ``16*X - O``, signed, LSB 2^-4
+q        63 (injection)    ``(v + 7) mod 8``  VALUE of the sample before interpolation,
+                                              signed 24 bits, LSB 1
+=======  ================  =================  ==========================================
+
+X is the sample's code and O the channel offset that the datapath used (0 when the dark
+table is not valid), so r does not depend on the slice offset in effect. A reading is
+flagged when its sample carries SAT_IN, STUCK or TAG_ERR. BAD and UNCAL do not count,
+because the reference channels are normally marked bad and the slice table is not valid
+until the first walk has been swapped in.
+
+Using a view
+~~~~~~~~~~~~
+
+At the trailer of a considered view the tracker takes the first case that applies:
+
+#. The view is not usable (CRC_ERR, SHORT, LONG or NO_TRAILER). It is frozen.
+#. A dark capture is armed, from its arm until it ends, because the injection is
+   switched off for dark frames. The view is frozen.
+#. A walk is in progress, or a slice swap is pending (the tracker's own or one that you
+   requested before enabling tracking). The view is frozen. This does not happen
+   between complete views, because a walk ends long before the next view does.
+#. Otherwise the view is usable. Of the usable views, the tracker uses one and skips the
+   next ``TRK_CFG.INTERVAL - 1``. The count starts again whenever ``TRACK_ENABLE`` is
+   0, so the first usable view after you enable tracking is used.
+
+Each frozen view is counted once (TRK_FROZEN). A skipped usable view is not counted, and
+its converters are not examined.
+
+Walk and update
+~~~~~~~~~~~~~~~
+
+The walk of a used view starts after its trailer and takes converters 0 to
+``NUM_CONV - 1`` in order, about one per cycle. For each it reads the slice word that
+is active at that time, with the entries ``o_u(s)`` and ``g_u(s)`` of every set u
+(identity when the slice table is not valid). The datapath reads the slice table first,
+so the walk waits one cycle in 64. The walk uses ``TRK_CFG.SHIFT`` (k) and the other
+``TRK_*`` registers as they were at the trailer of the used view, and the converter
+enable mask as it is when the converter is read. With t the set of the view, the
+integer arithmetic is exact:
 
 .. code-block:: text
 
-   o(s)  += clamp(asr(r - o(s), k), +-TRK_OFS_STEP)            for each shielded reading
-   g(s)  += clamp(asr((TRK_INJ_TARGET - q) * TRK_INJ_RECIP, 24 + k),
-                  +-TRK_GAIN_STEP)                              for the injection reading
-   g(s)   = min(max(g(s), TRK_GAIN_MIN), TRK_GAIN_MAX)
+   s_A = v mod 8      s_B = (v + 1) mod 8      s_Q = (v + 7) mod 8
 
-where k is ``TRK_CFG.SHIFT``, ``asr`` is an arithmetic shift right (rounding towards
-minus infinity) and ``TRK_INJ_RECIP = round(2^47 / TRK_INJ_TARGET)``. The offset steps
-go to the view's own set. In DE the gain step goes to that slice's gain in both sets. A
-converter without an update is copied unchanged. The tracker writes the whole entry to
-the shadow slice bank, and when every converter is written the bank is complete and a
-slice swap is requested. It is taken at the next view boundary, so an update from view
-v is in effect from view v + 2.
+   e_A = r_A - o_t(s_A)                          signed 27 bits, LSB 2^-4
+   e_B = r_B - o_t(s_B)                          signed 27 bits, LSB 2^-4
+   d   = TRK_INJ_TARGET - q                      signed 25 bits, LSB 1
+
+   skip = a reading is flagged, or the converter's mask bit is clear,
+          or |e_A| > TRK_OFS_LIMIT, or |e_B| > TRK_OFS_LIMIT, or |d| > TRK_INJ_LIMIT
+
+   unless skip:
+   step_A   = min(max(asr(e_A, k), -TRK_OFS_STEP), TRK_OFS_STEP)
+   o_t(s_A) = min(max(o_t(s_A) + step_A, -2^15), 2^15 - 1)
+   step_B   = min(max(asr(e_B, k), -TRK_OFS_STEP), TRK_OFS_STEP)
+   o_t(s_B) = min(max(o_t(s_B) + step_B, -2^15), 2^15 - 1)
+   p        = d * TRK_INJ_RECIP                  signed 53 bits
+   step_G   = min(max(asr(p, 24 + k), -TRK_GAIN_STEP), TRK_GAIN_STEP)    LSB 2^-23
+   g_u(s_Q) = min(max(g_u(s_Q) + step_G, TRK_GAIN_MIN), TRK_GAIN_MAX)    for every set u
+
+``asr(x, n)`` is ``floor(x / 2^n)``, an arithmetic shift right. The right-hand sides use
+the entries as read. The three slices differ, so no entry takes two steps. The offset
+steps go to the set of the view only. The gain step goes to slice s_Q of every set,
+because in DE the views of one kV see the injection channel through only four of the
+eight slices. Each gain is clamped on its own, and when ``TRK_GAIN_MIN`` is above
+``TRK_GAIN_MAX`` the result is ``TRK_GAIN_MAX``. Set ``TRK_INJ_RECIP`` to
+``round(2^47 / TRK_INJ_TARGET)``, so that step_G is about ``2^(23 - k) * d /
+TRK_INJ_TARGET``.
+
+A skipped converter is counted (TRK_SKIP_CONV) during the walk, once per used view, and
+its word is written back unchanged, as is every entry that the update does not name. The
+tracker writes each whole word to the shadow slice bank. After the last converter it
+marks the shadow complete and requests a slice swap (TRK_SWAP). The swap is taken at
+the next view boundary and sets the slice valid bit, so an update from view v is in
+effect from view v + 2. Each walk starts from the values that are active when it runs,
+and r does not depend on them, so no step is lost or applied twice.
+
+``TRK_STATUS.WALKING`` is 1 from the start of a walk until its last write, and
+``TRK_STATUS.SWAP_PENDING`` from the swap request until the swap is taken. When you
+clear ``TRACK_ENABLE`` during a walk, the walk stops at once and requests no swap. The
+shadow keeps the words written so far and its complete bit as it was, so upload or
+mark the slice table yourself before you swap it.
 
 Bad-channel handler
 -------------------
@@ -621,6 +756,27 @@ the same row and of the same view, and INTERP is set. With a good channel on one
 only, VALUE is that channel's value and INTERP is set. With none, VALUE is the channel's
 own corrected value and INTERP_F is set (INTERP_FAIL). A short view's last row is
 interpolated within the samples that arrived.
+
+Left and right are the VALUE fields of the good neighbours as they leave the block, so a
+good neighbour flagged SAT_IN, SAT_OUT or UNCAL counts with its own, possibly saturated,
+value. Row r holds channels ``128 r`` to ``128 r + 127``. Column 0 has no left neighbour
+and column 127 has no right neighbour, and no neighbour is taken from another row or
+another view. A replaced sample keeps every other flag bit of its own correction (BAD,
+STUCK, TAG_ERR and SAT_OUT included). INTERP and INTERP_F are never set together, and
+INTERP_FAIL is counted once for each sample sent with INTERP_F.
+
+While ``CTRL.INTERP_ENABLE`` is 0, every sample passes unchanged: neither INTERP nor
+INTERP_F is set and nothing is counted. The handler reads the bit once per view, when the
+view's header passes it, and applies that value to the whole view. A write that changes
+the bit applies from the first view whose header reaches the handler after the write,
+which can be a view already accepted on ``s_axis``. When the first view concerned must be
+known, change the bit after every earlier view has left on ``m_axis`` and before the next
+header is sent.
+
+The handler holds each sample until the last sample of its row (column 127) or the
+trailer of its view has arrived, and it never holds a header or a trailer. The last row
+of a view therefore leaves once the view's trailer has entered the block, without
+waiting for the next view.
 
 Registers
 ---------
@@ -644,7 +800,9 @@ Offset   Name               Type  Fields                                        
 0x014    COMPLETE           W1    4:0 mark shadow complete; reads the shadow    0
                                   complete bits
 0x018    TABLE_ACTIVE       RO    4:0 active bank of each table                 0
-0x01C    TABLE_VALID        RO    4:0 valid bit of each table                   0
+0x01C    TABLE_VALID        RO    4:0 valid bit of each table, bit 4 for the    0
+                                  slice table of set 0, 5 slice table of
+                                  set 1 (DE)
 0x020    TABLE_OWNER        RO    4:0 shadow owned by a capture or the          0
                                   tracker, 12:8 table locked by a capture
 0x024    SAT_LEVEL          RW    19:0                                          0xFFFFF

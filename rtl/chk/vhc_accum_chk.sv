@@ -23,7 +23,7 @@ module vhc_accum_chk
   // Arm after the first reset
   initial reset_seen = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end

@@ -33,79 +33,97 @@ module vhc_ctrl_chk
     input logic                                      irq
 );
 
+  // Arm after the first clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
   localparam tbl_vec_t TABLE_EXISTS = (NUM_SETS > 1) ? 5'b11111 : 5'b10011;
 
   // Outputs known out of reset
   pready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(pready));
 
   pslverr_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pslverr));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(pslverr));
 
   prdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pready && !pwrite |-> !$isunknown(prdata));
+  assert property (@(posedge clk) disable iff (checks_off) pready && !pwrite |-> !$isunknown(
+      prdata
+  ));
 
   pulses_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {ctrl_table_swap_valid, ctrl_table_complete_valid, ctrl_capture_arm, ctrl_capture_abort, irq}
   ));
 
   cfg_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ctrl_cfg));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(ctrl_cfg));
 
   // Requester holds the access until it completes
   access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+  assert property (@(posedge clk) disable iff (checks_off) psel && penable && !pready |=> psel && penable && $stable(
       {pwrite, paddr, pwdata, pstrb}
   ));
 
   // One wait state
   ready_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (checks_off) pready |-> psel && penable);
 
   error_only_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (checks_off) pslverr |-> pready);
 
   wait_in_first_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !$past(
+  assert property (@(posedge clk) disable iff (checks_off) psel && penable && !$past(
       psel && penable
   ) |-> !pready);
 
   ready_in_second_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+  assert property (@(posedge clk) disable iff (checks_off) psel && penable && !pready |=> pready);
 
   ready_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (checks_off) pready |=> !pready);
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pready && !pslverr && !irq);
 
   // Partial strobe refused
   partial_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite && pstrb != 4'hF |-> pslverr);
+  assert property (@(posedge clk) disable iff (checks_off) pready && pwrite && pstrb != 4'hF |-> pslverr);
 
   // Configuration changes only after a completed write
   cfg_written_only_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pready && pwrite && !pslverr) |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) !(pready && pwrite && !pslverr) |=> $stable(
       ctrl_cfg
   ));
 
   interval_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_cfg.trk_interval[0]);
+  assert property (@(posedge clk) disable iff (checks_off) ctrl_cfg.trk_interval[0]);
 
   // Command pulses last one cycle and name only existing tables
   swap_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ctrl_table_swap_valid |-> pready && (ctrl_table_swap_tables & ~TABLE_EXISTS) == '0
       && ctrl_table_swap_tables != '0);
 
   complete_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ctrl_table_complete_valid |-> pready && (ctrl_table_complete_tables & ~TABLE_EXISTS) == '0
       && ctrl_table_complete_tables != '0);
 
   capture_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ctrl_capture_arm || ctrl_capture_abort |-> pready && pwrite && !pslverr);
 
   // Counters rise or saturate, and a clear empties them
@@ -113,22 +131,22 @@ module vhc_ctrl_chk
   // declared inside this loop after the clock edge's updates and missed the clear.
   for (genvar i = 0; i < EVENTS; i++) begin : g_count
     count_never_decreases :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         !(counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i))
         |=> counter_counts[i] >= $past(
         counter_counts[i]
     ));
 
     count_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i) |=> counter_counts[i] == '0);
   end
 
   // Interrupt follows the registered status and enable
   irq_raised :
-  assert property (@(posedge clk) disable iff (!rst_n) |(irq_status & irq_enable) |=> irq);
+  assert property (@(posedge clk) disable iff (checks_off) |(irq_status & irq_enable) |=> irq);
 
   irq_lowered :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(irq_status & irq_enable)) |=> !irq);
+  assert property (@(posedge clk) disable iff (checks_off) !(|(irq_status & irq_enable)) |=> !irq);
 
 endmodule

@@ -26,6 +26,22 @@ module vhc_ingest_chk
     input logic                       split_s0
 );
 
+  // Arm after the first clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
   localparam int unsigned NUM_CHAN = NUM_CONV * CHAN_PER_CONV;
   localparam int unsigned COUNT_W = 16;
 
@@ -82,98 +98,98 @@ module vhc_ingest_chk
 
   // No beat accepted during reset
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !s_axis_tready);
 
   tready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tready));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(s_axis_tready));
 
   // Testbench side of the input handshake
   tvalid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tvalid));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(s_axis_tvalid));
 
   tpayload_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) s_axis_tvalid |-> !$isunknown(
       {s_axis_tdata, s_axis_tuser, s_axis_tlast}
   ));
 
   tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
 
   tpayload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) s_axis_tvalid && !s_axis_tready |=> $stable(
       {s_axis_tdata, s_axis_tuser, s_axis_tlast}
   ));
 
   // Ready whenever the FIFO has room for every beat in flight
   ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       fifo_count <= FIFO_COUNT_W'(READY_LIMIT) && !(accept && s_axis_tuser && input_view_open)
       |=> s_axis_tready);
 
   // A header that closes a view holds the input register for exactly one cycle
   ready_low_while_split :
-  assert property (@(posedge clk) disable iff (!rst_n) split_s0 |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (checks_off) split_s0 |-> !s_axis_tready);
 
   split_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) split_s0 |=> !split_s0);
+  assert property (@(posedge clk) disable iff (checks_off) split_s0 |=> !split_s0);
 
   // FIFO never overflows
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push_valid |-> fifo_push_ready);
+  assert property (@(posedge clk) disable iff (checks_off) fifo_push_valid |-> fifo_push_ready);
 
   // Output handshake
   out_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ingest_correct_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(ingest_correct_valid));
 
   out_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ingest_correct_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) ingest_correct_valid |-> !$isunknown(
       ingest_correct_beat
   ));
 
   out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ingest_correct_valid && !correct_ingest_ready |=> ingest_correct_valid && $stable(
       ingest_correct_beat
   ));
 
   // Output view order
   out_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ingest_correct_valid |-> ingest_correct_beat.kind inside {BEAT_SAMPLE, BEAT_HEADER, BEAT_TRAILER});
 
   header_outside_view :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_HEADER |-> !out_view_open);
 
   sample_in_view :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_SAMPLE |-> out_view_open);
 
   sample_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_SAMPLE
       |-> COUNT_W'(ingest_correct_beat.chan) == out_next_chan
           && out_next_chan < COUNT_W'(NUM_CHAN));
 
   sample_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_SAMPLE
       |-> out_sample_slice == out_view_slice + ingest_correct_beat.chan[SLICE_W-1:0]
           && out_sample_reserved == '0);
 
   trailer_in_view :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_TRAILER |-> out_view_open);
 
   trailer_counts_samples :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_fire && ingest_correct_beat.kind == BEAT_TRAILER
       |-> out_status.samples == out_next_chan
           && out_status.short_view == (out_next_chan < COUNT_W'(NUM_CHAN)));
 
   trailer_own_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ingest_correct_valid && ingest_correct_beat.kind == BEAT_TRAILER
       |-> {out_status.reserved, out_status.slice_valid, out_status.flat_valid,
            out_status.dark_valid, out_status.set, out_status.slice_bank,
@@ -184,7 +200,7 @@ module vhc_ingest_chk
           && !(NUM_SETS == 1 && out_status.kv_seq));
 
   framing_beats_plain :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ingest_correct_valid && ingest_correct_beat.kind != BEAT_SAMPLE
       |-> ingest_correct_beat.chan == '0 && ingest_correct_beat.flags == '0);
 
@@ -207,15 +223,15 @@ module vhc_ingest_chk
   end
 
   events_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {ingest_ctrl_events, ingest_ctrl_missing}
   ));
 
   events_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) (ingest_ctrl_events & ~owned_events) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (ingest_ctrl_events & ~owned_events) == '0);
 
   missing_with_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ingest_ctrl_events.missing == (ingest_ctrl_missing != '0)
       && ingest_ctrl_events.missing == ingest_ctrl_events.gap);
 

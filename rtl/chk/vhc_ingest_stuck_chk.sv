@@ -11,20 +11,36 @@ module vhc_ingest_stuck_chk #(
     input logic [BANKS-1:0][HALVES-1:0] ram_write
 );
 
+  // Arm after the first clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
   // A single-port half never has a read and a write in one cycle
   no_read_write_meeting :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_read & ram_write) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (ram_read & ram_write) == '0);
 
   // Reads only from a bank that a complete view has written
   read_only_primed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ((ram_read[0] == '0) || primed[0]) && ((ram_read[1] == '0) || primed[1]));
 
   // One lookup and one write at most per cycle
   one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_read));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(ram_read));
 
   one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_write));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(ram_write));
 
 endmodule

@@ -21,7 +21,7 @@ module vhc_ram_sp_chk #(
 
   initial reset_seen = 1'b0;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end

@@ -16,6 +16,22 @@ module vhc_recip_chk
     input logic [       TAG_W-1:0] out_tag
 );
 
+  // Arm after the first clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
   localparam logic [RECIP_MANT_W-1:0] MANT_ONE = RECIP_MANT_W'(1) << (RECIP_MANT_W - 1);
   localparam logic [RECIP_MANT_W-1:0] MANT_HALF = RECIP_MANT_W'(1) << (RECIP_MANT_W - 2);
 
@@ -57,40 +73,40 @@ module vhc_recip_chk
 
   // Requests
   in_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(in_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(in_valid));
 
   operand_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) in_valid |-> !$isunknown(
       in_operand
   ) && in_operand != '0);
 
   // Fixed latency
   out_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(out_valid));
 
   out_valid_delayed :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[RECIP_LAT-1]);
+  assert property (@(posedge clk) disable iff (checks_off) out_valid == valid_history[RECIP_LAT-1]);
 
   // Results
   out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) out_valid |-> !$isunknown(
       {out_mant, out_exp, out_tag}
   ));
 
   out_tag_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> out_tag == tag_history[RECIP_LAT-1]);
 
   out_exp_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_exp == exponent_out);
+  assert property (@(posedge clk) disable iff (checks_off) out_valid |-> out_exp == exponent_out);
 
   // Rounding to nearest can bring a quotient just above one half down to exactly one half.
   out_mant_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> out_mant >= MANT_HALF && out_mant <= MANT_ONE);
 
   power_of_two_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && $onehot(
+  assert property (@(posedge clk) disable iff (checks_off) out_valid && $onehot(
       operand_out
   ) |-> out_mant == MANT_ONE);
 

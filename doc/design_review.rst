@@ -1,0 +1,152 @@
+Design review
+=============
+
+The plan was read against the requirements before design, and again later, by readers
+who had no part in it. Each reading worked concrete cases through the plan and reported
+the faults it could show. The table keeps every fault, the change made for it, and the
+test or run that covers it. A row whose covering test has not been written says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The first dark capture after reset has no valid prior, so outlier and leakage
+       checks are off. Spikes enter the offsets, which then serve as the prior of every
+       later capture.
+     - high
+     - A minimum-mode capture builds the first prior from each channel's lowest
+       unflagged value, which spikes and leakage cannot lower. Arming a mean capture
+       without a valid dark table is refused.
+     - Not yet covered: the capture engines are not built.
+   * - R2
+     - Replacing rejected samples by a stale prior biases the offset, and a prior more
+       than the distance limit off locks a channel to its wrong value.
+     - high
+     - Rejected samples are left out, a reject count per channel divides the sum by
+       N minus rejects, and a channel at the reject limit keeps its prior and is
+       counted.
+     - Not yet covered: the capture engines are not built.
+   * - R3
+     - With single-port accumulator banks, the last writes of one frame and the first
+       reads of the next meet in the same cycles when frames are back to back, and one
+       access is lost.
+     - high
+     - Every accumulator bank, and every history bank of the stuck check, is split
+       into a lower and an upper channel half.
+     - Stuck history: ``test_stream.py`` stuck-code tests with back-to-back views.
+       Accumulator: not yet covered, the capture engines are not built.
+   * - R4
+     - In DE, per-set slice swaps flip the other set onto never-written halves of the
+       shared slice words while its valid bit stays set.
+     - high
+     - The slice table is one table for all sets, with one bank pointer, one valid
+       bit, one owner and one swap.
+     - ``test_tables.py``, DE upload of one set's slices followed by a swap.
+   * - R5
+     - The tracker reads a never-written slice RAM after reset, and its swaps never set
+       the valid bit, so tracking from reset never reaches the data.
+     - high
+     - The tracker reads identity while the slice table is not valid, and a complete
+       walk marks its bank complete so the swap sets valid.
+     - Not yet covered: the tracker is not built.
+   * - R6
+     - One stuck reference channel flags every view and a global freeze stops all
+       tracking. Random reference outliers leave too few usable views.
+     - high
+     - Usability is decided per converter, and a converter enable mask retires a dead
+       reference. CRC and completeness stay per view.
+     - Not yet covered: the tracker is not built.
+   * - R7
+     - A dark swap during a flat capture, or a flat capture without a valid dark table,
+       mixes offsets inside the flat sum.
+     - medium
+     - An armed capture locks its set's dark table, a dark swap is refused while it
+       runs, and flat arming needs a valid dark table.
+     - Not yet covered: the capture engines are not built. The refusal logic of the
+       table manager is in place.
+   * - R8
+     - A dark capture on the raw sample sees tracked slice drift as leakage in every
+       frame and never completes, or subtracts the drift twice.
+     - high
+     - Dark capture works on ``16 X - o`` compared with the channel offset, and a
+       discarded-frame limit ends a capture with an error status.
+     - Not yet covered: the capture engines are not built.
+   * - R9
+     - An even tracker interval visits only half the slices, and in DE only one kV.
+     - medium
+     - The interval is odd. An even value is stored as the next odd value.
+     - ``test_regs.py`` checks the stored value. The drift run is not yet covered.
+   * - R10
+     - Input FIFO sizing rested on a test-only link model, and a full-rate burst of a
+       whole view needs about 3,300 entries.
+     - medium
+     - The specification states the link limit, the input FIFO holds 256 beats and
+       input beyond the limit gets backpressure without loss.
+     - ``test_stream.py`` throughput run at full size and burst beyond the limit.
+   * - R11
+     - The gain clamp invariant fails for gains committed before the clamp changed or
+       uploaded over AXI.
+     - medium
+     - AXI-written gains outside the clamp are stored as bad, and the datapath treats a
+       valid gain outside the current clamp as bad and counts it.
+     - ``test_tables.py`` clamp tests. Flat captures are not yet covered.
+   * - R12
+     - The reciprocal has little margin against its 2^-22 error bound.
+     - low
+     - The multiplies round and keep guard bits.
+     - ``dv/units/recip/test_recip.py``, worst error printed.
+   * - S1
+     - A channel stuck at a mid-range code with correct tags and CRC is not caught by a
+       check for fixed codes, because no earlier code is stored. It passes the flat
+       tests and is committed as good.
+     - high
+     - Ingest keeps a per-channel history (low 11 bits of the last code and a run
+       count) in two banks that alternate by view, and flags a channel whose code has
+       not changed for ``STUCK_VIEWS`` views.
+     - ``test_stream.py`` stuck-code test. The flat capture part is not yet covered.
+   * - S2
+     - A dark capture absorbs the injected charge into the injection channel's offset,
+       so the flat capture marks it bad and the tracker never updates any converter.
+     - high
+     - The specification requires injection to be off for dark captures and on for
+       flat captures and scans, and the tracker makes no update while a dark capture
+       is armed.
+     - Not yet covered: the tracker and capture engines are not built.
+   * - S3
+     - A 32-bit dark sum of ``16 X - o`` overflows for dark levels from 131,072 codes
+       at N = 1,024, and the offset is silently wrong.
+     - high
+     - The dark sum holds the difference from the prior, bounded by the 17-bit
+       distance limit, and the offset pass adds the prior back, read in cycles the
+       datapath leaves free.
+     - Not yet covered: the capture engines are not built.
+   * - S4
+     - An AXI read of a shadow bank and the capture pass writing it need the single
+       RAM port in one cycle, so a write is lost in a bank later marked complete.
+     - high
+     - The owner's writes have priority, and the AXI read waits for a cycle without
+       one.
+     - Not yet covered: needs readback during a gain pass and a tracker walk.
+   * - S5
+     - A burst limit stated per burst, with no gap between bursts, lets a link send
+       a whole view almost back to back and overflow the 256-beat input FIFO.
+     - medium
+     - The limit holds for every window: at most ``185 + 0.82 W`` beats in any W
+       cycles.
+     - ``test_stream.py`` throughput run with the adversarial burst pattern.
+   * - S6
+     - A header with a corrupted view number counts thousands of missing views before
+       its CRC fails, and the next good view counts a second false gap.
+     - medium
+     - The gap is evaluated at the trailer and only with a good CRC. After a CRC
+       failure the expected number advances by one.
+     - ``test_stream.py`` corrupted-header test.
