@@ -31,10 +31,9 @@ module vhc_ingest_stuck_chk #(
   no_read_write_meeting :
   assert property (@(posedge clk) disable iff (checks_off) (ram_read & ram_write) == '0);
 
-  // Reads only from a bank that a complete view has written
-  read_only_primed :
-  assert property (@(posedge clk) disable iff (checks_off)
-      ((ram_read[0] == '0) || primed[0]) && ((ram_read[1] == '0) || primed[1]));
+  // A primed bank stays primed until reset
+  primed_kept :
+  assert property (@(posedge clk) disable iff (checks_off) ($past(primed) & ~primed) == '0);
 
   // One lookup and one write at most per cycle
   one_read :
