@@ -6,7 +6,7 @@ ELAB_NUM_CONV ?= 4 512
 TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)
 PYTEST_ARGS ?=
 MUTANT_ARGS ?=
-SYNTH_ARGS ?=
+SYNTH_FLOW_ARGS ?=
 
 .PHONY: lint test elab mutants synth clean
 
@@ -27,7 +27,7 @@ synth:
 	  echo "synth: syn/run_synth.sh is missing, so there is no synthesis flow to run" >&2; \
 	  exit 1; \
 	fi
-	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_ARGS) || exit 1; done
+	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_FLOW_ARGS) || exit 1; done
 
 clean:
 	rm -rf build/sim build/elab build/mutants build/synth build/venv build/pip-cache
