@@ -26,6 +26,7 @@ class Scoreboard:
         self.views_checked = 0
         self.samples_checked = 0
         self.sample_mismatches = 0
+        self.flag_counts = np.zeros(8, dtype=np.int64)
         self.trailers_seen = []
 
     # Expectations
@@ -116,11 +117,18 @@ class Scoreboard:
         # Samples
         result = model.correct(view, tables)
         model.account_output(result)
+        try:
+            model.track(view, tables, result)
+        except vm.ModelGap as gap:
+            self.gaps.append(f"{name}: {gap}")
+            self.error(f"{name}: model cannot predict the tracker: {gap}")
         self.views_checked += 1
         got = data[1 : 1 + count] if data.size == count + 2 else None
         if got is None:
             return
         self.samples_checked += count
+        for bit in range(8):
+            self.flag_counts[bit] += int(np.count_nonzero((got >> (24 + bit)) & 1))
         wrong = np.flatnonzero(got != result.words)
         if wrong.size:
             self.sample_mismatches += int(wrong.size)

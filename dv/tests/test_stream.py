@@ -138,6 +138,41 @@ async def stream_tables(dut):
     assert env.model.counts[vm.EV["GAIN_CLAMP"]] > 0
 
 
+@cocotb.test()
+async def stream_saturation(dut):
+    """Largest gains on the largest and smallest differences: VALUE clips at both ends."""
+    env = await started(dut)
+    count = env.num_chan
+    entries = vm.NUM_SLICES * env.num_conv
+    converter = np.arange(count) // vm.CHAN_PER_CONV
+    high = converter % 2 == 0
+    entry_high = (np.arange(entries) // vm.NUM_SLICES) % 2 == 0
+
+    # Even converters clip high and odd converters clip low
+    await env.write(vm.REG_GAIN_MIN, 0)
+    for set_index in range(env.num_sets):
+        await env.load_set(
+            set_index,
+            offset=np.where(high, 0, (1 << 24) - 1),
+            gain=np.full(count, (1 << 24) - 1),
+            bad=np.zeros(count, dtype=bool),
+            slice_offset=np.where(entry_high, -(1 << 15), (1 << 15) - 1),
+            slice_gain=np.full(entries, (1 << 24) - 1),
+        )
+    await env.commit(set_bits(env))
+    await env.enable()
+
+    env.log.info("stream: 4 views driven into saturation")
+    for _ in range(4):
+        codes = np.where(high, (1 << 20) - 1, 0)
+        env.send(env.next_view(codes))
+    await env.finish()
+
+    clipped = int(env.scoreboard.flag_counts[5])
+    env.log.info(f"stream: {clipped} samples with SAT_OUT")
+    assert clipped == 4 * count, "every sample should clip"
+
+
 # Input errors
 
 
@@ -420,6 +455,14 @@ def test_stream_tables_se():
 
 def test_stream_tables_de():
     run_test(DE_SMALL, MODULE, "stream_tables", seed="table_stream_de")
+
+
+def test_stream_saturation_se():
+    run_test(SE_SMALL, MODULE, "stream_saturation", seed="saturation_stream_se")
+
+
+def test_stream_saturation_de():
+    run_test(DE_SMALL, MODULE, "stream_saturation", seed="saturation_stream_de")
 
 
 def test_stream_errors_se():

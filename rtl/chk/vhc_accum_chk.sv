@@ -16,16 +16,20 @@ module vhc_accum_chk
     input logic [1:0][1:0] write_request
 );
 
+  logic                reset_armed;
+
   logic                reset_seen;
   logic                checks_off;
   logic [PASS_LAT-1:0] pass_history;
 
   // Arm after the first reset
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 

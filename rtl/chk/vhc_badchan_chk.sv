@@ -41,6 +41,7 @@ module vhc_badchan_chk
   localparam logic [31:0] KEPT_FLAGS = 32'h3F00_0000;
 
   logic                     checks_off;
+  logic                     reset_armed;
   logic                     reset_seen;
   logic      [ TOTAL_W-1:0] cycle;
   logic      [ TOTAL_W-1:0] in_total;
@@ -67,14 +68,16 @@ module vhc_badchan_chk
   logic                     run_recorded     [   RUN_DEPTH];
   events_t                  interp_fail_only;
 
-  // Arm after the first clock edge in reset
+  // Arm after the second clock edge in reset
   // Simulation starts from random state, and a flop whose reset was already low at time
-  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  // zero only resets at the first clock edge, so nothing is checked before the edge after it.
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 

@@ -31,6 +31,8 @@ module vhc_capture_chk
   localparam int unsigned NUM_CHAN = NUM_CONV * CHAN_PER_CONV;
   localparam int unsigned LIMIT_W = FRAMES_W + CODE_W;
 
+  logic                  reset_armed;
+
   logic                  reset_seen;
   logic                  checks_off;
   logic                  capturing;
@@ -40,11 +42,13 @@ module vhc_capture_chk
   events_t               own_events;
 
   // Arm after the first reset
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 

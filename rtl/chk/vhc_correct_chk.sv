@@ -53,14 +53,17 @@ module vhc_correct_chk
   // Arm after the first reset
   // Simulation starts from random state, possibly with a clock edge at time zero, so nothing is
   // checked before rst_n has been seen low.
+  logic                      reset_armed;
   logic                      reset_seen;
   logic                      checks_off;
 
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 

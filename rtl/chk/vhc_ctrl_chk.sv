@@ -33,17 +33,20 @@ module vhc_ctrl_chk
     input logic                                      irq
 );
 
-  // Arm after the first clock edge in reset
+  // Arm after the second clock edge in reset
   // Simulation starts from random state, and a flop whose reset was already low at time
-  // zero only resets at the first clock edge, so nothing is checked before that edge.
+  // zero only resets at the first clock edge, so nothing is checked before the edge after it.
+  logic reset_armed;
   logic reset_seen;
   logic checks_off;
 
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 

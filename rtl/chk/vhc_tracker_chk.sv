@@ -29,6 +29,8 @@ module vhc_tracker_chk
 
   localparam int unsigned COUNT_W = CONV_W + 1;
 
+  logic                  reset_armed;
+
   logic                  reset_seen;
   logic                  checks_off;
   logic                  walking_q;
@@ -38,11 +40,13 @@ module vhc_tracker_chk
   events_t               own_events;
 
   // Arm after the first reset
+  initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_seen <= 1'b1;
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
     end
   end
 
