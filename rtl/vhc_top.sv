@@ -69,8 +69,6 @@ module vhc_top
     output logic irq
 );
 
-  localparam int unsigned NUM_CHAN = NUM_CONV * CHAN_PER_CONV;
-
   logic                          rst_sync_n;
 
   cfg_t                          ctrl_cfg;
@@ -85,11 +83,15 @@ module vhc_top
 
   tbl_rd_req_t                   correct_table_req;
   tbl_rd_rsp_t                   table_correct_rsp;
-  logic                          correct_egress_valid;
-  out_beat_t                     correct_egress_beat;
+  logic                          correct_badchan_valid;
+  out_beat_t                     correct_badchan_beat;
   logic                          egress_correct_credit;
   tap_t                          correct_engine_tap;
   events_t                       correct_ctrl_events;
+
+  logic                          badchan_egress_valid;
+  out_beat_t                     badchan_egress_beat;
+  events_t                       badchan_ctrl_events;
 
   events_t                       egress_ctrl_events;
   logic                          egress_ctrl_empty;
@@ -105,6 +107,7 @@ module vhc_top
   tbl_vec_t                      table_ctrl_owned;
   tbl_vec_t                      table_ctrl_locked;
   events_t                       table_ctrl_events;
+  events_t                       capture_ctrl_events;
 
   logic                          capture_table_own;
   logic                          capture_table_own_set;
@@ -129,6 +132,7 @@ module vhc_top
   slice_word_t [ NUM_SETS-1:0]   tracker_table_wr_word;
   logic                          tracker_table_done;
   logic        [ NUM_CONV-1:0]   table_tracker_mask;
+  events_t                       tracker_ctrl_events;
 
   events_t                       ctrl_events;
   logic                          ctrl_capture_arm;
@@ -182,19 +186,31 @@ module vhc_top
       .correct_ingest_ready (correct_ingest_ready),
       .correct_table_req    (correct_table_req),
       .table_correct_rsp    (table_correct_rsp),
-      .correct_egress_valid (correct_egress_valid),
-      .correct_egress_beat  (correct_egress_beat),
+      .correct_egress_valid (correct_badchan_valid),
+      .correct_egress_beat  (correct_badchan_beat),
       .egress_correct_credit(egress_correct_credit),
       .correct_engine_tap   (correct_engine_tap),
       .correct_ctrl_events  (correct_ctrl_events)
+  );
+
+  // Row buffer and interpolation of bad channels
+  vhc_badchan u_badchan (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ctrl_badchan_cfg     (ctrl_cfg),
+      .correct_badchan_valid(correct_badchan_valid),
+      .correct_badchan_beat (correct_badchan_beat),
+      .badchan_egress_valid (badchan_egress_valid),
+      .badchan_egress_beat  (badchan_egress_beat),
+      .badchan_ctrl_events  (badchan_ctrl_events)
   );
 
   // Output FIFO and stream
   vhc_egress u_egress (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .correct_egress_valid (correct_egress_valid),
-      .correct_egress_beat  (correct_egress_beat),
+      .correct_egress_valid (badchan_egress_valid),
+      .correct_egress_beat  (badchan_egress_beat),
       .egress_correct_credit(egress_correct_credit),
       .m_axis_tvalid        (m_axis_tvalid),
       .m_axis_tready        (m_axis_tready),
@@ -279,34 +295,71 @@ module vhc_top
       .table_tracker_mask            (table_tracker_mask)
   );
 
-  // Capture engines are not present in this build, so their table ports are idle
-  assign capture_table_own = 1'b0;
-  assign capture_table_own_set = 1'b0;
-  assign capture_table_own_table = TBL_DARK;
-  assign capture_table_wr_valid = 1'b0;
-  assign capture_table_wr_chan = '0;
-  assign capture_table_wr_data = '0;
-  assign capture_table_done = 1'b0;
-  assign capture_table_prior_valid = 1'b0;
-  assign capture_table_prior_chan = '0;
-  assign capture_ctrl_state = CAP_IDLE;
-  assign capture_ctrl_result = CAP_RES_NONE;
-  assign capture_ctrl_accepted = '0;
-  assign capture_ctrl_discarded = '0;
+  // Dark and flat capture engines
+  vhc_capture #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_CONV(NUM_CONV)
+  ) u_capture (
+      .clk                           (clk),
+      .rst_n                         (rst_sync_n),
+      .ctrl_capture_cfg              (ctrl_cfg),
+      .ctrl_capture_arm              (ctrl_capture_arm),
+      .ctrl_capture_abort            (ctrl_capture_abort),
+      .capture_ctrl_state            (capture_ctrl_state),
+      .capture_ctrl_result           (capture_ctrl_result),
+      .capture_ctrl_accepted         (capture_ctrl_accepted),
+      .capture_ctrl_discarded        (capture_ctrl_discarded),
+      .capture_ctrl_events           (capture_ctrl_events),
+      .ingest_capture_events         (ingest_ctrl_events),
+      .correct_capture_tap           (correct_engine_tap),
+      .table_capture_pending         (table_ctrl_pending),
+      .table_capture_valid           (table_ctrl_valid),
+      .capture_table_own             (capture_table_own),
+      .capture_table_own_set         (capture_table_own_set),
+      .capture_table_own_table       (capture_table_own_table),
+      .capture_table_wr_valid        (capture_table_wr_valid),
+      .capture_table_wr_chan         (capture_table_wr_chan),
+      .capture_table_wr_data         (capture_table_wr_data),
+      .capture_table_done            (capture_table_done),
+      .capture_table_prior_valid     (capture_table_prior_valid),
+      .capture_table_prior_chan      (capture_table_prior_chan),
+      .table_capture_prior_ready     (table_capture_prior_ready),
+      .table_capture_prior_rsp_valid (table_capture_prior_rsp_valid),
+      .table_capture_prior_rsp_offset(table_capture_prior_rsp_offset)
+  );
 
-  // Tracker is not present in this build, so its table ports are idle
-  assign tracker_table_rd_valid = 1'b0;
-  assign tracker_table_rd_conv = '0;
-  assign tracker_table_wr_valid = 1'b0;
-  assign tracker_table_wr_conv = '0;
-  assign tracker_table_wr_word = '0;
-  assign tracker_table_done = 1'b0;
-  assign tracker_ctrl_walking = 1'b0;
-  assign tracker_ctrl_swap_pending = 1'b0;
+  // Background slice tracker
+  vhc_tracker #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_CONV(NUM_CONV)
+  ) u_tracker (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .ctrl_tracker_cfg          (ctrl_cfg),
+      .correct_tracker_req       (correct_table_req),
+      .table_tracker_view_rsp    (table_correct_rsp),
+      .correct_tracker_tap       (correct_engine_tap),
+      .table_tracker_pending     (table_ctrl_pending),
+      .capture_tracker_own       (capture_table_own),
+      .capture_tracker_own_table (capture_table_own_table),
+      .tracker_table_rd_valid    (tracker_table_rd_valid),
+      .tracker_table_rd_conv     (tracker_table_rd_conv),
+      .table_tracker_rd_ready    (table_tracker_rd_ready),
+      .table_tracker_rd_rsp_valid(table_tracker_rd_rsp_valid),
+      .table_tracker_rd_rsp_word (table_tracker_rd_rsp_word),
+      .tracker_table_wr_valid    (tracker_table_wr_valid),
+      .tracker_table_wr_conv     (tracker_table_wr_conv),
+      .tracker_table_wr_word     (tracker_table_wr_word),
+      .tracker_table_done        (tracker_table_done),
+      .table_tracker_mask        (table_tracker_mask),
+      .tracker_ctrl_walking      (tracker_ctrl_walking),
+      .tracker_ctrl_swap_pending (tracker_ctrl_swap_pending),
+      .tracker_ctrl_events       (tracker_ctrl_events)
+  );
 
   // Merge unit events
   assign ctrl_events = ingest_ctrl_events | correct_ctrl_events | egress_ctrl_events |
-      table_ctrl_events;
+      table_ctrl_events | capture_ctrl_events | badchan_ctrl_events | tracker_ctrl_events;
 
   // Registers, counters and interrupt
   vhc_ctrl #(

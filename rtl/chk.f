@@ -1,0 +1,27 @@
+rtl/chk/vhc_accum_chk.sv
+rtl/chk/vhc_badchan_chk.sv
+rtl/chk/vhc_capture_chk.sv
+rtl/chk/vhc_correct_chk.sv
+rtl/chk/vhc_ctrl_chk.sv
+rtl/chk/vhc_egress_chk.sv
+rtl/chk/vhc_fifo_chk.sv
+rtl/chk/vhc_ingest_chk.sv
+rtl/chk/vhc_ingest_stuck_chk.sv
+rtl/chk/vhc_ram_1r1w_chk.sv
+rtl/chk/vhc_ram_sp_chk.sv
+rtl/chk/vhc_recip_chk.sv
+rtl/chk/vhc_table_axi_chk.sv
+rtl/chk/vhc_table_bank_chk.sv
+rtl/chk/vhc_table_mgr_chk.sv
+rtl/chk/vhc_tracker_chk.sv
+rtl/chk/vhc_bind_accum.sv
+rtl/chk/vhc_bind_badchan.sv
+rtl/chk/vhc_bind_capture.sv
+rtl/chk/vhc_bind_common.sv
+rtl/chk/vhc_bind_correct.sv
+rtl/chk/vhc_bind_ctrl.sv
+rtl/chk/vhc_bind_egress.sv
+rtl/chk/vhc_bind_ingest.sv
+rtl/chk/vhc_bind_recip.sv
+rtl/chk/vhc_bind_table_mgr.sv
+rtl/chk/vhc_bind_tracker.sv
