@@ -32,16 +32,17 @@ module vhc_ctrl
     input logic                 egress_ctrl_empty,
 
     // Table commands and status
-    output logic     ctrl_table_swap_valid,
-    output tbl_vec_t ctrl_table_swap_tables,
-    output logic     ctrl_table_complete_valid,
-    output tbl_vec_t ctrl_table_complete_tables,
-    input  tbl_vec_t table_ctrl_active,
-    input  tbl_vec_t table_ctrl_valid,
-    input  tbl_vec_t table_ctrl_complete,
-    input  tbl_vec_t table_ctrl_pending,
-    input  tbl_vec_t table_ctrl_owned,
-    input  tbl_vec_t table_ctrl_locked,
+    output logic                    ctrl_table_swap_valid,
+    output tbl_vec_t                ctrl_table_swap_tables,
+    output logic                    ctrl_table_complete_valid,
+    output tbl_vec_t                ctrl_table_complete_tables,
+    input  tbl_vec_t                table_ctrl_active,
+    input  tbl_vec_t                table_ctrl_valid,
+    input  logic     [MAX_SETS-1:0] table_ctrl_slice_valid,
+    input  tbl_vec_t                table_ctrl_complete,
+    input  tbl_vec_t                table_ctrl_pending,
+    input  tbl_vec_t                table_ctrl_owned,
+    input  tbl_vec_t                table_ctrl_locked,
 
     // Capture commands and status
     output logic                       ctrl_capture_arm,
@@ -230,7 +231,10 @@ module vhc_ctrl
         ADDR_SWAP: apb_read_data = APB_DATA_W'(table_ctrl_pending & TABLE_EXISTS);
         ADDR_COMPLETE: apb_read_data = APB_DATA_W'(table_ctrl_complete & TABLE_EXISTS);
         ADDR_TABLE_ACTIVE: apb_read_data = APB_DATA_W'(table_ctrl_active & TABLE_EXISTS);
-        ADDR_TABLE_VALID: apb_read_data = APB_DATA_W'(table_ctrl_valid & TABLE_EXISTS);
+        ADDR_TABLE_VALID:
+        apb_read_data = APB_DATA_W'({
+          table_ctrl_slice_valid[MAX_SETS-1] && (NUM_SETS > 1), table_ctrl_valid & TABLE_EXISTS
+        });
         ADDR_TABLE_OWNER:
         apb_read_data = APB_DATA_W'({
           table_ctrl_locked & TABLE_EXISTS, 3'b000, table_ctrl_owned & TABLE_EXISTS

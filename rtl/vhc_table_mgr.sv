@@ -50,17 +50,18 @@ module vhc_table_mgr
     input  logic                  s_axi_rready,
 
     // Commands and status
-    input  logic     ctrl_table_swap_valid,
-    input  tbl_vec_t ctrl_table_swap_tables,
-    input  logic     ctrl_table_complete_valid,
-    input  tbl_vec_t ctrl_table_complete_tables,
-    output tbl_vec_t table_ctrl_active,
-    output tbl_vec_t table_ctrl_valid,
-    output tbl_vec_t table_ctrl_complete,
-    output tbl_vec_t table_ctrl_pending,
-    output tbl_vec_t table_ctrl_owned,
-    output tbl_vec_t table_ctrl_locked,
-    output events_t  table_ctrl_events,
+    input  logic                    ctrl_table_swap_valid,
+    input  tbl_vec_t                ctrl_table_swap_tables,
+    input  logic                    ctrl_table_complete_valid,
+    input  tbl_vec_t                ctrl_table_complete_tables,
+    output tbl_vec_t                table_ctrl_active,
+    output tbl_vec_t                table_ctrl_valid,
+    output logic     [MAX_SETS-1:0] table_ctrl_slice_valid,
+    output tbl_vec_t                table_ctrl_complete,
+    output tbl_vec_t                table_ctrl_pending,
+    output tbl_vec_t                table_ctrl_owned,
+    output tbl_vec_t                table_ctrl_locked,
+    output events_t                 table_ctrl_events,
 
     // Capture engines, index bits above the table size are unused in reduced builds
     // verilator lint_off UNUSEDSIGNAL
@@ -320,6 +321,15 @@ module vhc_table_mgr
 
   assign table_ctrl_active = active_bank;
   assign table_ctrl_valid = table_valid;
+
+  // Report the slice valid bit of every set
+  for (genvar set = 0; set < MAX_SETS; set++) begin : g_slice_valid_out
+    if (set < NUM_SETS) begin : g_set_present
+      assign table_ctrl_slice_valid[set] = slice_valid[set];
+    end else begin : g_set_absent
+      assign table_ctrl_slice_valid[set] = 1'b0;
+    end
+  end
   assign table_ctrl_complete = shadow_complete;
   assign table_ctrl_pending = pending_swap;
   assign table_ctrl_owned = owned;

@@ -10,18 +10,18 @@ module vhc_top
     input logic rst_n,
 
     // Detector stream in
-    input  logic                  s_axis_tvalid,
-    output logic                  s_axis_tready,
-    input  logic [    AXIS_W-1:0] s_axis_tdata,
-    input  logic                  s_axis_tuser,
-    input  logic                  s_axis_tlast,
+    input  logic              s_axis_tvalid,
+    output logic              s_axis_tready,
+    input  logic [AXIS_W-1:0] s_axis_tdata,
+    input  logic              s_axis_tuser,
+    input  logic              s_axis_tlast,
 
     // Corrected stream out
-    output logic                  m_axis_tvalid,
-    input  logic                  m_axis_tready,
-    output logic [    AXIS_W-1:0] m_axis_tdata,
-    output logic                  m_axis_tuser,
-    output logic                  m_axis_tlast,
+    output logic              m_axis_tvalid,
+    input  logic              m_axis_tready,
+    output logic [AXIS_W-1:0] m_axis_tdata,
+    output logic              m_axis_tuser,
+    output logic              m_axis_tlast,
 
     // Registers
     input  logic                  psel,
@@ -69,80 +69,81 @@ module vhc_top
     output logic irq
 );
 
-  logic                          rst_sync_n;
+  logic                       rst_sync_n;
 
-  cfg_t                          ctrl_cfg;
+  cfg_t                       ctrl_cfg;
 
-  logic                          ingest_correct_valid;
-  beat_t                         ingest_correct_beat;
-  logic                          correct_ingest_ready;
-  events_t                       ingest_ctrl_events;
-  logic        [   VIEW_W-1:0]   ingest_ctrl_missing;
-  logic                          ingest_ctrl_view_open;
-  logic                          ingest_ctrl_empty;
+  logic                       ingest_correct_valid;
+  beat_t                      ingest_correct_beat;
+  logic                       correct_ingest_ready;
+  events_t                    ingest_ctrl_events;
+  logic        [  VIEW_W-1:0] ingest_ctrl_missing;
+  logic                       ingest_ctrl_view_open;
+  logic                       ingest_ctrl_empty;
 
-  tbl_rd_req_t                   correct_table_req;
-  tbl_rd_rsp_t                   table_correct_rsp;
-  logic                          correct_badchan_valid;
-  out_beat_t                     correct_badchan_beat;
-  logic                          egress_correct_credit;
-  tap_t                          correct_engine_tap;
-  events_t                       correct_ctrl_events;
+  tbl_rd_req_t                correct_table_req;
+  tbl_rd_rsp_t                table_correct_rsp;
+  logic                       correct_badchan_valid;
+  out_beat_t                  correct_badchan_beat;
+  logic                       egress_correct_credit;
+  tap_t                       correct_engine_tap;
+  events_t                    correct_ctrl_events;
 
-  logic                          badchan_egress_valid;
-  out_beat_t                     badchan_egress_beat;
-  events_t                       badchan_ctrl_events;
+  logic                       badchan_egress_valid;
+  out_beat_t                  badchan_egress_beat;
+  events_t                    badchan_ctrl_events;
 
-  events_t                       egress_ctrl_events;
-  logic                          egress_ctrl_empty;
+  events_t                    egress_ctrl_events;
+  logic                       egress_ctrl_empty;
 
-  logic                          ctrl_table_swap_valid;
-  tbl_vec_t                      ctrl_table_swap_tables;
-  logic                          ctrl_table_complete_valid;
-  tbl_vec_t                      ctrl_table_complete_tables;
-  tbl_vec_t                      table_ctrl_active;
-  tbl_vec_t                      table_ctrl_valid;
-  tbl_vec_t                      table_ctrl_complete;
-  tbl_vec_t                      table_ctrl_pending;
-  tbl_vec_t                      table_ctrl_owned;
-  tbl_vec_t                      table_ctrl_locked;
-  events_t                       table_ctrl_events;
-  events_t                       capture_ctrl_events;
+  logic                       ctrl_table_swap_valid;
+  tbl_vec_t                   ctrl_table_swap_tables;
+  logic                       ctrl_table_complete_valid;
+  tbl_vec_t                   ctrl_table_complete_tables;
+  tbl_vec_t                   table_ctrl_active;
+  tbl_vec_t                   table_ctrl_valid;
+  logic        [MAX_SETS-1:0] table_ctrl_slice_valid;
+  tbl_vec_t                   table_ctrl_complete;
+  tbl_vec_t                   table_ctrl_pending;
+  tbl_vec_t                   table_ctrl_owned;
+  tbl_vec_t                   table_ctrl_locked;
+  events_t                    table_ctrl_events;
+  events_t                    capture_ctrl_events;
 
-  logic                          capture_table_own;
-  logic                          capture_table_own_set;
-  chan_table_e                   capture_table_own_table;
-  logic                          capture_table_wr_valid;
-  logic        [   CHAN_W-1:0]   capture_table_wr_chan;
-  logic        [     GAIN_W:0]   capture_table_wr_data;
-  logic                          capture_table_done;
-  logic                          capture_table_prior_valid;
-  logic        [   CHAN_W-1:0]   capture_table_prior_chan;
-  logic                          table_capture_prior_ready;
-  logic                          table_capture_prior_rsp_valid;
-  logic        [    OFS_W-1:0]   table_capture_prior_rsp_offset;
+  logic                       capture_table_own;
+  logic                       capture_table_own_set;
+  chan_table_e                capture_table_own_table;
+  logic                       capture_table_wr_valid;
+  logic        [  CHAN_W-1:0] capture_table_wr_chan;
+  logic        [    GAIN_W:0] capture_table_wr_data;
+  logic                       capture_table_done;
+  logic                       capture_table_prior_valid;
+  logic        [  CHAN_W-1:0] capture_table_prior_chan;
+  logic                       table_capture_prior_ready;
+  logic                       table_capture_prior_rsp_valid;
+  logic        [   OFS_W-1:0] table_capture_prior_rsp_offset;
 
-  logic                          tracker_table_rd_valid;
-  logic        [   CONV_W-1:0]   tracker_table_rd_conv;
-  logic                          table_tracker_rd_ready;
-  logic                          table_tracker_rd_rsp_valid;
-  slice_word_t [ NUM_SETS-1:0]   table_tracker_rd_rsp_word;
-  logic                          tracker_table_wr_valid;
-  logic        [   CONV_W-1:0]   tracker_table_wr_conv;
-  slice_word_t [ NUM_SETS-1:0]   tracker_table_wr_word;
-  logic                          tracker_table_done;
-  logic        [ NUM_CONV-1:0]   table_tracker_mask;
-  events_t                       tracker_ctrl_events;
+  logic                       tracker_table_rd_valid;
+  logic        [  CONV_W-1:0] tracker_table_rd_conv;
+  logic                       table_tracker_rd_ready;
+  logic                       table_tracker_rd_rsp_valid;
+  slice_word_t [NUM_SETS-1:0] table_tracker_rd_rsp_word;
+  logic                       tracker_table_wr_valid;
+  logic        [  CONV_W-1:0] tracker_table_wr_conv;
+  slice_word_t [NUM_SETS-1:0] tracker_table_wr_word;
+  logic                       tracker_table_done;
+  logic        [NUM_CONV-1:0] table_tracker_mask;
+  events_t                    tracker_ctrl_events;
 
-  events_t                       ctrl_events;
-  logic                          ctrl_capture_arm;
-  logic                          ctrl_capture_abort;
-  cap_state_e                    capture_ctrl_state;
-  cap_result_e                   capture_ctrl_result;
-  logic        [ FRAMES_W-1:0]   capture_ctrl_accepted;
-  logic        [ FRAMES_W-1:0]   capture_ctrl_discarded;
-  logic                          tracker_ctrl_walking;
-  logic                          tracker_ctrl_swap_pending;
+  events_t                    ctrl_events;
+  logic                       ctrl_capture_arm;
+  logic                       ctrl_capture_abort;
+  cap_state_e                 capture_ctrl_state;
+  cap_result_e                capture_ctrl_result;
+  logic        [FRAMES_W-1:0] capture_ctrl_accepted;
+  logic        [FRAMES_W-1:0] capture_ctrl_discarded;
+  logic                       tracker_ctrl_walking;
+  logic                       tracker_ctrl_swap_pending;
 
   // Reset deassertion synchronizer
   vhc_rst_sync u_rst_sync (
@@ -266,6 +267,7 @@ module vhc_top
       .ctrl_table_complete_tables    (ctrl_table_complete_tables),
       .table_ctrl_active             (table_ctrl_active),
       .table_ctrl_valid              (table_ctrl_valid),
+      .table_ctrl_slice_valid        (table_ctrl_slice_valid),
       .table_ctrl_complete           (table_ctrl_complete),
       .table_ctrl_pending            (table_ctrl_pending),
       .table_ctrl_owned              (table_ctrl_owned),
@@ -390,6 +392,7 @@ module vhc_top
       .ctrl_table_complete_tables(ctrl_table_complete_tables),
       .table_ctrl_active         (table_ctrl_active),
       .table_ctrl_valid          (table_ctrl_valid),
+      .table_ctrl_slice_valid    (table_ctrl_slice_valid),
       .table_ctrl_complete       (table_ctrl_complete),
       .table_ctrl_pending        (table_ctrl_pending),
       .table_ctrl_owned          (table_ctrl_owned),
