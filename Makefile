@@ -8,7 +8,7 @@ PYTEST_ARGS ?=
 MUTANT_ARGS ?=
 SYNTH_FLOW_ARGS ?=
 
-.PHONY: lint test elab mutants synth clean
+.PHONY: lint test elab mutants mutant-proofs synth clean
 
 lint:
 	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
@@ -21,6 +21,9 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
+
+mutant-proofs:
+	$(PYTHON) scripts/mutants.py prove
 
 synth:
 	@if [ ! -x syn/run_synth.sh ]; then \

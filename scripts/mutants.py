@@ -22,12 +22,17 @@ ENABLED = REPO_DIR / "dv" / "mutants_enabled.txt"
 WORK_DIR = REPO_DIR / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 LINE_GONE = "line-gone"
+EQUIVALENT = "equivalent"
+WAIVED = "waived"
+MAX_WAIVED = 2
 
 TABLE_HEADER = """\
 # Mutants: deliberate one-line faults in the RTL, each applied by scripts/mutants.py to a copy of
 # rtl/ and run against the test named in its row, which must then fail. The design itself is never
 # changed. Rows are appended by "mutants.py draw" and are not edited afterwards, except to fill in
-# the test column. A row whose line no longer exists gets "line-gone" as its test.
+# the test column. A row whose line no longer exists gets "line-gone" as its test. A mutant that no
+# test can catch gets "equivalent: <eqy file>" when eqy proves it equivalent (make mutant-proofs),
+# or "waived: <reason>", at most twice in the whole table.
 """
 
 DATA_NAME = re.compile(r"(data|value|sum|product|result|word|entries|memory)", re.IGNORECASE)
@@ -543,7 +548,7 @@ def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, st
     if build_failed:
         verdict = "build error"
     elif status == "timeout":
-        verdict = "killed (timeout)"
+        verdict = "wall-clock time-out, no kill"
     elif code == 0:
         verdict = "survived"
     elif code == 1:
@@ -578,7 +583,26 @@ def run(args: argparse.Namespace) -> int:
     gone = [row for row in selected if row["test"].strip() == LINE_GONE]
     for row in gone:
         print(f"  {row['id']} {row['file']}:{row['line']} marked line gone")
-    runnable = [row for row in selected if row not in missing_test and row not in gone]
+
+    # Rows settled without a test run: proved equivalent, or waived with a reason
+    settled = []
+    for row in selected:
+        kind, _, note = row["test"].partition(":")
+        if kind == EQUIVALENT:
+            proof = REPO_DIR / note.strip().split()[0] if note.strip() else None
+            if proof is None or not proof.is_file():
+                failures.append(f"{row['id']} claims equivalence but names no proof file")
+            print(f"  {row['id']} {row['file']}:{row['line']} proved equivalent by {note.strip()}")
+            settled.append(row)
+        elif kind == WAIVED:
+            if not note.strip():
+                failures.append(f"{row['id']} is waived without a reason")
+            print(f"  {row['id']} {row['file']}:{row['line']} waived: {note.strip()}")
+            settled.append(row)
+    waived = sum(1 for row in rows if row["test"].partition(":")[0] == WAIVED)
+    if waived > MAX_WAIVED:
+        failures.append(f"{waived} rows are waived, at most {MAX_WAIVED} may be")
+    runnable = [row for row in selected if row not in missing_test and row not in gone and row not in settled]
     print(f"mutants: {len(runnable)} mutants of {', '.join(units)}, {args.jobs} at a time")
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -606,6 +630,47 @@ def run(args: argparse.Namespace) -> int:
     return 1 if failures else 0
 
 
+def prove(args: argparse.Namespace) -> int:
+    """Run the eqy proof of every row marked equivalent, on a gold and a mutated copy of rtl/."""
+    rows = [row for row in read_table() if row["test"].partition(":")[0] == EQUIVALENT]
+    if args.id:
+        rows = [row for row in rows if row["id"] == args.id]
+    if not rows:
+        print("mutants: no row is marked equivalent")
+        return 1 if args.id else 0
+    failures = []
+    for row in rows:
+        proof = REPO_DIR / row["test"].partition(":")[2].strip()
+        work = WORK_DIR / "proofs" / row["id"]
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(RTL_DIR, work / "gold")
+        shutil.copytree(RTL_DIR, work / "gate")
+        target = work / "gate" / Path(row["file"]).relative_to("rtl")
+        lines = target.read_text().split("\n")
+        number = int(row["line"])
+        if lines[number - 1].strip() != row["old"]:
+            failures.append(f"{row['id']}: line gone")
+            continue
+        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"]
+        target.write_text("\n".join(lines))
+        shutil.copy(proof, work / proof.name)
+        print(f"mutants: proving {row['id']} equivalent with {proof.relative_to(REPO_DIR)}")
+        log = work / "eqy.log"
+        with log.open("w") as handle:
+            result = subprocess.run(
+                ["eqy", "-f", proof.name, "-d", "run"], cwd=work, stdout=handle, stderr=subprocess.STDOUT, check=False
+            )
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
+        print(f"  {row['id']}: {'proved equivalent' if proved else 'NOT proved'} (log in {log.relative_to(REPO_DIR)})")
+        if not proved:
+            failures.append(f"{row['id']} not proved")
+    for failure in failures:
+        print(f"mutants: FAIL {failure}")
+    return 1 if failures else 0
+
+
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -622,7 +687,12 @@ def main() -> int:
     run_parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     run_parser.add_argument("--keep", action="store_true", help="keep the build folders of killed mutants")
 
+    prove_parser = commands.add_parser("prove", help="run the equivalence proofs of rows marked equivalent")
+    prove_parser.add_argument("--id", help="one row only")
+
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         if not 0 <= args.control <= args.count:
             parser.error("--control must lie between 0 and COUNT")

@@ -66,7 +66,7 @@ REGISTERS = (
             ("OUTPUT_EMPTY", (4, 4)),
             ("SWAP_PENDING", (5, 5)),
         ),
-        0,
+        0x18,
     ),
     Register("SWAP", 0x010, "W1", _fields((None, (4, 0)))),
     Register("COMPLETE", 0x014, "W1", _fields((None, (4, 0)))),
@@ -424,8 +424,6 @@ async def header_against_rtl(dut):
         else:
             check(env, False, f"{base}: header gives no reset value")
             continue
-        if base == "VHC_STATUS":
-            data &= ~STATUS_EMPTY_BITS
         check(env, data == want, f"{base}: block reads {data:#010x} after reset, header gives {want:#010x}")
         compared += 1
     for event in range(values["VHC_NUM_EVENTS"]):

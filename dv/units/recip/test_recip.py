@@ -4,6 +4,8 @@ import hashlib
 import math
 import os
 import re
+import subprocess
+import sys
 import time
 from pathlib import Path
 
@@ -363,3 +365,18 @@ def test_recip_accuracy():
 
 def test_recip_reset_in_traffic():
     run_test(RECIP, MODULE, "recip_reset_in_traffic", seed="recip_reset_in_traffic")
+
+
+def test_recip_seed_table_generated():
+    """The committed seed table is exactly what its generator writes."""
+    repo = Path(__file__).resolve().parents[3]
+    table = rtl_dir() / "vhc_recip_seed.sv"
+    print(f"recip: checking {table} against scripts/gen_recip_seed.py")
+    result = subprocess.run(
+        [sys.executable, str(repo / "scripts" / "gen_recip_seed.py"), "--check", "--output", str(table)],
+        capture_output=True,
+        text=True,
+        check=False,
+    )
+    print(result.stdout.strip())
+    assert result.returncode == 0, result.stdout + result.stderr
