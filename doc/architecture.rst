@@ -13,40 +13,43 @@ Block diagram
 
 .. code-block:: text
 
-    AXIS in ──> vhc_ingest ──> input FIFO ──> vhc_correct ──────────────> vhc_egress ──> AXIS out
-                framing, CRC,  (256 beats)    table read, subtract,      output FIFO
-                checks, flags                 slice gain, channel gain,  (512 beats)
-                stuck history                 round, saturate
-                                                   │  ▲
-                                      table reads  │  │ identity-substituted entries
-                                                   ▼  │
-    AXI4 (64b) ─────────────────────────────> vhc_table_mgr: dark, flat and slice banks,
-                                              swaps, ownership, AXI4 slave
-    APB4 ───────────────────────────────────> vhc_ctrl: registers, counters, interrupt
+    AXIS in ─> vhc_ingest ─> input FIFO ─> vhc_correct ─> vhc_badchan ─> vhc_egress ─> AXIS out
+               framing, CRC,  (256 beats)   table read,    row buffer,    output FIFO
+               checks, flags                subtract,      interpolation  (512 beats)
+               stuck history                two multiplies
+                                                 │ taps
+                       ┌─────────────────────────┼───────────────────────┐
+                vhc_dark_capture          vhc_flat_capture           vhc_tracker
+                       └── vhc_accum ─── vhc_recip ─┘                    │
+                                 │                                       │
+    AXI4 (64b) ──────────> vhc_table_mgr: dark, flat and slice banks, swaps, ownership
+    APB4 ────────────────> vhc_ctrl: registers, counters, interrupt
 
 Units
 -----
 
-=================  ===================================================================
-Unit               Job
-=================  ===================================================================
-``vhc_ingest``     AXI4-Stream input, view framing, CRC-32, view-number gap, length
-                   checks, saturation, slice-tag and stuck-code flags, kV tag, the
-                   256-beat input FIFO
-``vhc_correct``    table reads, ``16 X - O - o``, the two multiplies, rounding and
-                   saturation, output flags, the credit counter, the taps for the
-                   capture engines and the tracker
-``vhc_egress``     the 512-beat output FIFO and the AXI4-Stream output
-``vhc_table_mgr``  the table memories, their banks, swaps, ownership and write
-                   protection, and the AXI4 table slave
-``vhc_ctrl``       the APB4 registers, event counters, interrupt status and ``irq``
-``vhc_recip``      the pipelined Newton-Raphson reciprocal of the capture passes
-=================  ===================================================================
-
-The capture engines (``vhc_accum``, ``vhc_dark_capture``, ``vhc_flat_capture``), the
-background tracker (``vhc_tracker``) and the bad-channel handler (``vhc_badchan``) are
-not built yet. Their table ports on ``vhc_table_mgr`` and their registers in
-``vhc_ctrl`` are in place, and ``vhc_top`` holds their inputs idle.
+=====================  ===============================================================
+Unit                   Job
+=====================  ===============================================================
+``vhc_ingest``         AXI4-Stream input, view framing, CRC-32, view-number gap, length
+                       checks, saturation, slice-tag and stuck-code flags, kV tag, the
+                       256-beat input FIFO
+``vhc_correct``        table reads, ``16 X - O - o``, the two multiplies, rounding and
+                       saturation, output flags, the credit counter, the taps for the
+                       capture engines and the tracker
+``vhc_badchan``        the one-row buffer and the interpolation of bad channels
+``vhc_egress``         the 512-beat output FIFO and the AXI4-Stream output
+``vhc_table_mgr``      the table memories, their banks, swaps, ownership and write
+                       protection, and the AXI4 table slave
+``vhc_capture``        arming, frame acceptance and the pass sequence of the dark and
+                       flat captures (``vhc_capture_ctrl``, ``vhc_dark_capture``,
+                       ``vhc_flat_capture``), around the shared accumulator
+                       (``vhc_accum``) and reciprocal (``vhc_recip``)
+``vhc_tracker``        staging of the reference readings, per-view and per-converter
+                       usability, and the walk that writes the updated slice table
+                       (``vhc_tracker_update``)
+``vhc_ctrl``           the APB4 registers, event counters, interrupt status and ``irq``
+=====================  ===============================================================
 
 Flow control
 ------------
@@ -93,6 +96,10 @@ Slice table           NUM_CONV x 320      active: datapath once per converter,
                       (x 640 in DE)       tracker and AXI in free cycles
 Stuck history         NUM_CHAN x 16, in   one bank read and the other written in
                       two halves          every view
+Accumulator           NUM_CHAN x 39, in   one bank read and the other written per
+                      two halves          frame
+Tracker staging       NUM_CONV x 77       one view staged while the other is walked
+Row buffer            128 beats           1R1W
 Input FIFO            256 beats           1R1W
 Output FIFO           512 beats           1R1W
 ====================  ==================  =========================================
@@ -101,6 +108,38 @@ The RAM wrappers map every array of more than 4,096 bits to the ASAP7 fakeram ma
 synthesis (``VHC_SYNTH_MACROS``) and use a behavioral model in simulation. Their read
 latency is two cycles in every configuration: the macro output is registered before
 the column multiplexer.
+
+Calibration engines
+-------------------
+
+The dark and flat captures share one accumulator and one reciprocal, because only one
+capture runs at a time. The accumulator holds a 39-bit word per channel in two banks.
+Each frame reads the committed bank and writes the other, and the written bank becomes
+committed only when the frame is accepted at its trailer, so a rejected frame costs
+nothing. Each bank is split into a lower and an upper channel half, because the last
+writes of one frame and the first reads of the next fall in the same few cycles.
+
+A mean dark capture sums the difference from the prior, which the distance limit
+bounds, so the 32-bit sum cannot overflow. Its pass reads the prior again from the
+active dark table in cycles the datapath leaves free and adds the rounded mean back.
+The flat pass takes the reciprocal of each channel's sum through ``vhc_recip``, which
+normalizes the operand, reads a 64-entry seed and runs two Newton-Raphson iterations
+over ten pipeline stages.
+
+The tracker stages three readings per converter in each view, decides at the trailer
+whether the view is usable, and walks every converter during the next view. A walk
+writes the whole shadow slice table and requests a swap, which is taken at the next
+view boundary, so an update from view v is in effect from view v + 2.
+
+Bad-channel handler
+-------------------
+
+``vhc_badchan`` holds up to one row (128 samples) in a register-file buffer. A sample
+leaves once a row end, a header or a trailer has arrived behind it, so both neighbours
+of a bad sample are known when it leaves. The value of the good sample that ends a run
+of bad samples is recorded in a small run table as it is written, and the last good
+value on the left is kept as samples leave, so no search is needed. The beats the
+buffer holds are covered by the datapath's credits, so the output FIFO cannot overflow.
 
 Reset
 -----
