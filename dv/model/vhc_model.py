@@ -367,6 +367,8 @@ class InputView:
     gain_min: int = 0
     gain_max: int = 0
     interp_enable: bool = True
+    track_open: bool = False
+    tracking: object = None
 
     @property
     def samples(self) -> int:
@@ -416,6 +418,7 @@ class CorrectResult:
     reference: np.ndarray
     gain_clamp: int = 0
     interp_fail: int = 0
+    corrected: np.ndarray | None = None
 
 
 @dataclass
@@ -447,8 +450,8 @@ class VhcModel:
         tracker_built: bool = False,
         badchan_built: bool = False,
     ):
-        if capture_built or tracker_built:
-            raise ModelGap("the capture engines and the tracker are not modelled yet")
+        if capture_built:
+            raise ModelGap("the capture engines are not modelled yet")
         assert num_sets in (1, 2)
         assert 2 <= num_conv <= 512 and num_conv % 2 == 0
         self.num_sets = num_sets
@@ -474,7 +477,12 @@ class VhcModel:
         self.slice_written = np.zeros(slice_shape, bool)
         self.history_code = np.zeros((2, self.num_chan), np.int64)
         self.history_run = np.zeros((2, self.num_chan), np.int64)
+        self.tracker = None
         self.reset()
+        if tracker_built:
+            from model.vhc_tracker_model import TrackerModel
+
+            self.tracker = TrackerModel(self)
 
     # Reset
 
@@ -513,6 +521,8 @@ class VhcModel:
         self.views_opened = 0
         self.primed = [False, False]
         self.views = []
+        if self.tracker is not None:
+            self.tracker.reset()
 
     def _mask_reset(self, word: int) -> int:
         count = min(64, self.num_conv - 64 * word)
@@ -678,6 +688,8 @@ class VhcModel:
                     interval += 1
                 value = (value & 0xF) | (interval << 8)
             self.regs[offset] = value
+            if offset == REG_CTRL and self.tracker is not None and not value & CTRL_TRACK_ENABLE:
+                self.tracker.stopped()
         elif offset >= REG_COUNT_BASE:
             self.counts[(offset - REG_COUNT_BASE) // 4] = 0
         elif offset == REG_IRQ_STATUS:
@@ -1054,6 +1066,7 @@ class VhcModel:
             gain_min=self.regs[REG_GAIN_MIN],
             gain_max=self.regs[REG_GAIN_MAX],
             interp_enable=self.interp_enable,
+            track_open=self.track_enable,
         )
         self.in_view = True
         self.open_crc = zlib.crc32(np.array([word], "<u4").tobytes())
@@ -1136,6 +1149,8 @@ class VhcModel:
             self.primed[view.index % 2] = True
         view.status = status
         view.closed = True
+        if self.tracker is not None:
+            view.tracking = self.tracker.snapshot(view)
         self.in_view = False
         self.open_view = None
         self.open_parts = []
@@ -1207,6 +1222,7 @@ class VhcModel:
         flags |= np.where(sat_out, SMP_SAT_OUT, 0)
 
         # Bad-channel handler
+        corrected = value
         interp_fail = 0
         if self.badchan_built and view.interp_enable:
             needs = flagged_bad | view.stuck | view.tag_err
@@ -1222,6 +1238,7 @@ class VhcModel:
             reference=reference,
             gain_clamp=gain_clamp,
             interp_fail=interp_fail,
+            corrected=corrected,
         )
 
     def account_output(self, result: CorrectResult) -> None:
@@ -1229,6 +1246,12 @@ class VhcModel:
         self.count("GAIN_CLAMP", result.gain_clamp)
         self.count("INTERP_FAIL", result.interp_fail)
         self.count("VIEW_OUT")
+
+    def track(self, view: InputView, tables: ViewTables, result: CorrectResult):
+        """Hand a view that left the block to the tracker; returns its decision."""
+        if self.tracker is None:
+            return None
+        return self.tracker.observe(view, tables, result)
 
 
 def interpolate_rows(value: np.ndarray, needs: np.ndarray):

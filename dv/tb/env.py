@@ -23,6 +23,7 @@ RESET_SYNC_CYCLES = 2
 AXI_BURST = 256
 QUIET_CYCLES = 64
 SWAP_POLL_LIMIT = 20_000
+TRACKER_POLL_LIMIT = 2_000
 
 
 # Units the model predicts beyond the main path; VHC_MODEL_UNITS (comma-separated, or none)
@@ -284,9 +285,24 @@ class VhcEnv:
         while seen != len(self.sink.data):
             seen = len(self.sink.data)
             await ClockCycles(self.dut.clk, QUIET_CYCLES)
+        await self.wait_tracker()
         if not self.model.in_view:
             self.model.settle()
         self.scoreboard.check(self.sink)
+
+        # Take the swap of the last walk, which the checked views have just requested
+        if not self.model.in_view:
+            self.model.settle()
+
+    async def wait_tracker(self) -> None:
+        """Poll TRK_STATUS until no walk runs and no tracker swap is pending."""
+        if self.model.tracker is None:
+            return
+        for _ in range(TRACKER_POLL_LIMIT):
+            value, _ = await self.apb.read(vm.REG_TRK_STATUS)
+            if not value & 3:
+                return
+        self.scoreboard.error(f"tracker still busy after {TRACKER_POLL_LIMIT} polls of TRK_STATUS")
 
     async def check_counters(self) -> None:
         """Every event counter and the interrupt status against the model."""

@@ -439,6 +439,86 @@ async def header_against_rtl(dut):
     finish_checks(env)
 
 
+def header_fields(values: dict, register: Register) -> dict:
+    """Fields the header gives for one register: name (empty for the whole register) to (mask, shift)."""
+    prefix = f"VHC_{register.name}_"
+    fields = {}
+    for key, mask in values.items():
+        if not (key.startswith(prefix) and key.endswith("_MASK")) or _belongs_elsewhere(key, register.name):
+            continue
+        name = key[len(prefix) : -len("_MASK")]
+        shift_key = f"{prefix}{name}_SHIFT" if name else f"{prefix}SHIFT"
+        fields[name] = (mask, values.get(shift_key))
+    return fields
+
+
+def stored_value(register: Register, data: int, union: int) -> int:
+    """What an RW register reads after a write of data, with the header's field masks."""
+    value = data & union
+    if register.name == "TRK_CFG":
+        interval = value >> 8 & 0xFF
+        value = (value & ~0xFF00) | (interval + 1 - interval % 2) << 8
+    return value
+
+
+@cocotb.test()
+async def header_fields_rtl(dut):
+    """Every field mask and shift of the C header against the block: RW fields read back, other registers keep to their fields."""
+    env = await started(dut)
+    values, _ = parse_header()
+    checked = 0
+
+    # Set as many status bits as cheaply possible: every table complete and swapped, events raised
+    tables = 0x13 if env.num_sets == 1 else 0x1F
+    for set_index in range(env.num_sets):
+        await env.axi_write(vm.table_address(vm.REGION_SLICE, set_index, 1, 0), [1 << 55])
+    await env.write(BY_NAME["COMPLETE"].offset, tables)
+    await env.write(BY_NAME["SWAP"].offset, tables)
+    env.model.settle()
+    await env.axi_read(0x700000, 1)
+    env.send(vm.loose_beats([1]))
+    await env.wait_idle()
+
+    registers = list(REGISTERS) + [Register("COUNT", COUNT_BASE + 4 * index, "RC") for index in range(32)]
+    for register in registers:
+        fields = header_fields(values, register)
+        if not fields:
+            check(env, False, f"{register.name}: the header gives no field mask")
+            continue
+        union = 0
+        for name, (mask, shift) in fields.items():
+            lowest = (mask & -mask).bit_length() - 1
+            contiguous = ((mask >> lowest) + 1) & (mask >> lowest) == 0
+            check(env, shift == lowest and contiguous, f"{register.name}.{name or '(all)'}: mask {mask:#x} with shift {shift}")
+            union |= mask
+        offset = register.offset
+        if register.kind == "RW":
+            for data in (0xFFFFFFFF, 0):
+                await env.apb.write(offset, data)
+                got, _ = await env.apb.read(offset)
+                want = stored_value(register, data, union)
+                check(env, got == want, f"{register.name}: wrote {data:#010x}, read {got:#010x}, header fields give {want:#010x}")
+            for name, (mask, _) in fields.items():
+                await env.apb.write(offset, mask)
+                got, _ = await env.apb.read(offset)
+                want = stored_value(register, mask, union)
+                check(env, got == want, f"{register.name}.{name or '(all)'}: wrote its mask {mask:#010x}, read {got:#010x}")
+                checked += 1
+            await env.write(offset, values.get(f"VHC_{register.name}_RESET", register.reset or 0))
+        else:
+            got, _ = await env.apb.read(offset)
+            check(env, not got & ~union, f"{register.name}: reads {got:#010x}, outside the header fields {union:#010x}")
+            checked += len(fields)
+
+    # BUILD through the header fields
+    build, _ = await env.apb.read(BY_NAME["BUILD"].offset)
+    sets = (build & values["VHC_BUILD_NUM_SETS_MASK"]) >> values["VHC_BUILD_NUM_SETS_SHIFT"]
+    conv = (build & values["VHC_BUILD_NUM_CONV_MASK"]) >> values["VHC_BUILD_NUM_CONV_SHIFT"]
+    check(env, (sets, conv) == (env.num_sets, env.num_conv), f"BUILD through the header: {sets} sets, {conv} converters")
+    env.log.info(f"regs: {checked} header fields of {len(registers)} registers checked against the block")
+    await env.finish()
+
+
 # Access types
 
 
@@ -786,6 +866,14 @@ def test_header_against_rtl_se():
 
 def test_header_against_rtl_de():
     _run(DE_SMALL, "header_against_rtl", "regs_header_de")
+
+
+def test_header_fields_rtl_se():
+    _run(SE_SMALL, "header_fields_rtl", "regs_header_fields_se")
+
+
+def test_header_fields_rtl_de():
+    _run(DE_SMALL, "header_fields_rtl", "regs_header_fields_de")
 
 
 def test_read_write_fields():
