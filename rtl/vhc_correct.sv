@@ -109,6 +109,7 @@ module vhc_correct
 
   logic         [                 GAIN_W-1:0] gain_pipe          [   SUB_STAGE:MUL2_STAGE];
   logic signed  [                 DIFF_W-1:0] x_sofs_pipe        [MUL1_STAGE:ROUND2_STAGE];
+  logic signed  [                 SOFS_W-1:0] slice_offset_pipe  [MUL1_STAGE:ROUND2_STAGE];
   logic signed  [                 DIFF_W-1:0] diff_pipe          [MUL1_STAGE:ROUND2_STAGE];
   logic signed  [               SCALED_W-1:0] scaled_pipe        [MUL2_STAGE:ROUND2_STAGE];
 
@@ -136,6 +137,7 @@ module vhc_correct
   logic         [                 VIEW_W-1:0] view_s13;
   smp_flags_t                                 flags_s13;
   logic signed  [                 DIFF_W-1:0] x_sofs_s13;
+  logic signed  [                 SOFS_W-1:0] slice_offset_s13;
   logic signed  [                 DIFF_W-1:0] diff_s13;
   logic signed  [               SCALED_W-1:0] scaled_s13;
   logic signed  [                  OUT_W-1:0] value_s13;
@@ -367,9 +369,10 @@ module vhc_correct
 
   always_ff @(posedge clk) begin
     if (stage_valid[SUB_STAGE]) begin
-      x_sofs_pipe[MUL1_STAGE] <= x_sofs_s6;
-      diff_pipe[MUL1_STAGE]   <= diff_s6;
-      slice_gain_s7           <= slice_gain_s6;
+      x_sofs_pipe[MUL1_STAGE]       <= x_sofs_s6;
+      slice_offset_pipe[MUL1_STAGE] <= slice_offset_s6;
+      diff_pipe[MUL1_STAGE]         <= diff_s6;
+      slice_gain_s7                 <= slice_gain_s6;
     end
   end
 
@@ -377,7 +380,8 @@ module vhc_correct
     always_ff @(posedge clk) begin
       if (stage_valid[stage-1]) begin
         x_sofs_pipe[stage] <= x_sofs_pipe[stage-1];
-        diff_pipe[stage]   <= diff_pipe[stage-1];
+        slice_offset_pipe[stage] <= slice_offset_pipe[stage-1];
+        diff_pipe[stage] <= diff_pipe[stage-1];
       end
     end
   end
@@ -467,6 +471,7 @@ module vhc_correct
       view_s13   <= context_s12.view;
       flags_s13  <= flags_s12;
       x_sofs_s13 <= sample_beat_s12 ? x_sofs_pipe[ROUND2_STAGE] : '0;
+      slice_offset_s13 <= sample_beat_s12 ? slice_offset_pipe[ROUND2_STAGE] : '0;
       diff_s13   <= sample_beat_s12 ? diff_pipe[ROUND2_STAGE] : '0;
       scaled_s13 <= sample_beat_s12 ? scaled_pipe[ROUND2_STAGE] : '0;
       value_s13  <= sample_beat_s12 ? value_s12 : '0;
@@ -496,6 +501,7 @@ module vhc_correct
           view: view_s13,
           flags: flags_s13,
           x_sofs: x_sofs_s13,
+          slice_offset: slice_offset_s13,
           diff: diff_s13,
           scaled: scaled_s13,
           value: value_s13,

@@ -212,6 +212,7 @@ package vhc_pkg;
     logic [VIEW_W-1:0] view;
     smp_flags_t flags;
     logic signed [DIFF_W-1:0] x_sofs;
+    logic signed [SOFS_W-1:0] slice_offset;
     logic signed [DIFF_W-1:0] diff;
     logic signed [SCALED_W-1:0] scaled;
     logic signed [OUT_W-1:0] value;
@@ -227,11 +228,11 @@ package vhc_pkg;
 
   // Capture states, CAP_STATUS.STATE
   typedef enum logic [2:0] {
-    CAP_IDLE    = 3'd0,
-    CAP_ARMED   = 3'd1,
-    CAP_PASS    = 3'd2,
-    CAP_DONE    = 3'd3,
-    CAP_FAILED  = 3'd4
+    CAP_IDLE   = 3'd0,
+    CAP_ARMED  = 3'd1,
+    CAP_PASS   = 3'd2,
+    CAP_DONE   = 3'd3,
+    CAP_FAILED = 3'd4
   } cap_state_e;
 
   // Capture results, CAP_STATUS.RESULT

@@ -338,8 +338,6 @@ module vhc_top
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
       .ctrl_tracker_cfg          (ctrl_cfg),
-      .correct_tracker_req       (correct_table_req),
-      .table_tracker_view_rsp    (table_correct_rsp),
       .correct_tracker_tap       (correct_engine_tap),
       .table_tracker_pending     (table_ctrl_pending),
       .capture_tracker_own       (capture_table_own),

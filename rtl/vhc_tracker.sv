@@ -11,11 +11,9 @@ module vhc_tracker
 
     // Each unit reads only its own fields of the configuration and of the datapath signals
     // verilator lint_off UNUSEDSIGNAL
-    input cfg_t        ctrl_tracker_cfg,
-    input tbl_rd_req_t correct_tracker_req,
-    input tbl_rd_rsp_t table_tracker_view_rsp,
-    input tap_t        correct_tracker_tap,
-    input tbl_vec_t    table_tracker_pending,
+    input cfg_t     ctrl_tracker_cfg,
+    input tap_t     correct_tracker_tap,
+    input tbl_vec_t table_tracker_pending,
     // verilator lint_on UNUSEDSIGNAL
 
     // Capture ownership
@@ -58,19 +56,9 @@ module vhc_tracker
 
   localparam int unsigned STAGE_W = $bits(stage_entry_t);
 
-  // Datapath slice offsets
-  logic         [ TBL_RD_LAT-1:0] slice_read_pipe;
-  logic         [     CONV_W-1:0] slice_conv_pipe   [TBL_RD_LAT];
-  logic signed  [     SOFS_W-1:0] view_offsets      [    SLICES];
-  // The converter of the held offsets is read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [     CONV_W-1:0] view_offsets_conv;
-  // verilator lint_on UNUSEDSIGNAL
-
   // Tap stage
   logic                           tap_sample;
   logic         [    LOCAL_W-1:0] tap_local;
-  logic         [    SLICE_W-1:0] tap_slice;
   // verilator lint_off UNUSEDSIGNAL
   trl_status_t                    tap_status;
   // verilator lint_on UNUSEDSIGNAL
@@ -103,8 +91,8 @@ module vhc_tracker
   logic         [    BUFFERS-1:0] stage_ram_read;
   logic         [    BUFFERS-1:0] stage_ram_write;
   logic         [    BUFFERS-1:0] stage_ram_ce;
-  logic         [CONV_ADDR_W-1:0] stage_ram_addr    [   BUFFERS];
-  logic         [    STAGE_W-1:0] stage_ram_rdata   [   BUFFERS];
+  logic         [CONV_ADDR_W-1:0] stage_ram_addr    [BUFFERS];
+  logic         [    STAGE_W-1:0] stage_ram_rdata   [BUFFERS];
 
   // View decision
   logic                           dark_armed;
@@ -141,47 +129,9 @@ module vhc_tracker
   logic                           done_q;
   logic                           swap_wait;
 
-  // Follow the datapath slice reads to their responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slice_read_pipe <= '0;
-    end else begin
-      slice_read_pipe <= {
-        slice_read_pipe[TBL_RD_LAT-2:0], correct_tracker_req.sample && correct_tracker_req.slice
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (correct_tracker_req.sample && correct_tracker_req.slice) begin
-      slice_conv_pipe[0] <= correct_tracker_req.chan[CHAN_W-1:LOCAL_W];
-    end
-  end
-
-  for (genvar stage = 1; stage < TBL_RD_LAT; stage++) begin : g_slice_conv
-    always_ff @(posedge clk) begin
-      if (slice_read_pipe[stage-1]) begin
-        slice_conv_pipe[stage] <= slice_conv_pipe[stage-1];
-      end
-    end
-  end
-
-  // Hold the slice offsets the datapath uses for the converter
-  // The next converter's word arrives 64 samples later, well after the shielded channels of
-  // this converter have passed the tap.
-  always_ff @(posedge clk) begin
-    if (slice_read_pipe[TBL_RD_LAT-1]) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        view_offsets[slice] <= table_tracker_view_rsp.slice[slice].offset;
-      end
-      view_offsets_conv <= slice_conv_pipe[TBL_RD_LAT-1];
-    end
-  end
-
   // Classify tap beats
   assign tap_sample = correct_tracker_tap.valid && correct_tracker_tap.kind == BEAT_SAMPLE;
   assign tap_local  = correct_tracker_tap.chan[LOCAL_W-1:0];
-  assign tap_slice  = correct_tracker_tap.view[SLICE_W-1:0] + tap_local[SLICE_W-1:0];
   assign tap_status = trl_status_t'(correct_tracker_tap.status);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,7 +156,7 @@ module vhc_tracker
       flagged_p1 <= correct_tracker_tap.flags.sat_in || correct_tracker_tap.flags.stuck
           || correct_tracker_tap.flags.tag_err;
       diff_p1 <= correct_tracker_tap.diff;
-      offset_p1 <= view_offsets[tap_slice];
+      offset_p1 <= correct_tracker_tap.slice_offset;
       value_p1 <= correct_tracker_tap.value;
       unusable_p1 <= tap_status.crc_err || tap_status.short_view || tap_status.long_view
           || tap_status.no_trailer;

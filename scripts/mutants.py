@@ -515,6 +515,25 @@ def baseline(test: str, timeout: int) -> tuple[str, bool]:
     return test, status == "done" and code == 0
 
 
+def locate(lines: list[str], row: dict[str, str]) -> int | None:
+    """Line number of the row's old text: its own line, or the nearest line it has moved to.
+
+    Lines are compared with their spacing collapsed, because reformatting realigns them.
+    """
+    def same(text: str) -> bool:
+        return " ".join(text.split()) == " ".join(row["old"].split())
+
+    number = int(row["line"])
+    if number <= len(lines) and same(lines[number - 1]):
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if same(line)]
+    if not matches:
+        return None
+    moved = min(matches, key=lambda candidate: abs(candidate - number))
+    print(f"  {row['id']} {row['file']}: line {number} has moved to {moved}")
+    return moved
+
+
 def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, str], str, float]:
     start = time.monotonic()
     work = WORK_DIR / row["id"]
@@ -531,8 +550,8 @@ def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, st
     if not target.is_file():
         return row, "line gone (file missing)", 0.0
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         return row, "line gone", 0.0
 
     # Apply fault to the copy
@@ -648,8 +667,8 @@ def prove(args: argparse.Namespace) -> int:
         shutil.copytree(RTL_DIR, work / "gate")
         target = work / "gate" / Path(row["file"]).relative_to("rtl")
         lines = target.read_text().split("\n")
-        number = int(row["line"])
-        if lines[number - 1].strip() != row["old"]:
+        number = locate(lines, row)
+        if number is None:
             failures.append(f"{row['id']}: line gone")
             continue
         indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]

@@ -8,7 +8,6 @@ bind vhc_tracker vhc_tracker_chk #(
     .track_enable              (ctrl_tracker_cfg.track_enable),
     .correct_tracker_tap       (correct_tracker_tap),
     .table_tracker_pending     (table_tracker_pending),
-    .view_offsets_conv         (view_offsets_conv),
     .tracker_table_rd_valid    (tracker_table_rd_valid),
     .tracker_table_rd_conv     (tracker_table_rd_conv),
     .table_tracker_rd_ready    (table_tracker_rd_ready),

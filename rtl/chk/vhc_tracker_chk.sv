@@ -12,7 +12,6 @@ module vhc_tracker_chk
     input tap_t                  correct_tracker_tap,
     input tbl_vec_t              table_tracker_pending,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [CONV_W-1:0] view_offsets_conv,
     input logic                  tracker_table_rd_valid,
     input logic     [CONV_W-1:0] tracker_table_rd_conv,
     input logic                  table_tracker_rd_ready,
@@ -36,7 +35,6 @@ module vhc_tracker_chk
   logic                  walking_q;
   logic    [COUNT_W-1:0] written;
   logic                  slice_pending;
-  logic                  tap_shielded;
   events_t               own_events;
 
   // Arm after the first reset
@@ -53,8 +51,6 @@ module vhc_tracker_chk
   assign checks_off = !rst_n || !reset_seen;
 
   assign slice_pending = table_tracker_pending[TBL_BIT_SLICE];
-  assign tap_shielded = correct_tracker_tap.valid && correct_tracker_tap.kind == BEAT_SAMPLE
-      && correct_tracker_tap.chan[LOCAL_W-1:0] < LOCAL_W'(2);
 
   always_comb begin
     own_events = '0;
@@ -155,10 +151,5 @@ module vhc_tracker_chk
     assert property (@(posedge clk) disable iff (checks_off)
         !(stage_ram_read[buffer] && stage_ram_write[buffer]));
   end
-
-  // Slice offsets of the datapath belong to the converter at the tap
-  offsets_match_tap :
-  assert property (@(posedge clk) disable iff (checks_off)
-      tap_shielded |-> view_offsets_conv == correct_tracker_tap.chan[CHAN_W-1:LOCAL_W]);
 
 endmodule

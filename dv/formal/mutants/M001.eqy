@@ -10,6 +10,12 @@ prep -top vhc_ingest_stuck
 memory_map
 async2sync
 
+[match vhc_ingest_stuck]
+gold-nomatch first_s4
+gate-nomatch first_s4
+gold-nomatch valid_s4
+gate-nomatch valid_s4
+
 [strategy sby]
 use sby
 depth 4
