@@ -26,7 +26,7 @@ Findings
      - A minimum-mode capture builds the first prior from each channel's lowest
        unflagged value, which spikes and leakage cannot lower. Arming a mean capture
        without a valid dark table is refused.
-     - Not yet covered: the capture engines are not built.
+     - ``test_capture.py``: the three spike runs start from reset with a minimum capture, a swap and a mean capture of 256 frames. ``test_arm_refusals`` refuses a mean capture without a valid dark table.
    * - R2
      - Replacing rejected samples by a stale prior biases the offset, and a prior more
        than the distance limit off locks a channel to its wrong value.
@@ -34,7 +34,7 @@ Findings
      - Rejected samples are left out, a reject count per channel divides the sum by
        N minus rejects, and a channel at the reject limit keeps its prior and is
        counted.
-     - Not yet covered: the capture engines are not built.
+     - ``test_capture.py``: ``test_spike_prior_off`` (prior 30 LSB off) and ``test_reject_limits`` (prior beyond the distance limit keeps its prior and is counted).
    * - R3
      - With single-port accumulator banks, the last writes of one frame and the first
        reads of the next meet in the same cycles when frames are back to back, and one
@@ -42,63 +42,61 @@ Findings
      - high
      - Every accumulator bank, and every history bank of the stuck check, is split
        into a lower and an upper channel half.
-     - Stuck history: ``test_stream.py`` stuck-code tests with back-to-back views.
-       Accumulator: not yet covered, the capture engines are not built.
+     - ``test_capture.py``: ``test_back_to_back_se`` and ``_de``, every channel checked. The stuck history is covered by ``test_stream.py`` with views back to back.
    * - R4
      - In DE, per-set slice swaps flip the other set onto never-written halves of the
        shared slice words while its valid bit stays set.
      - high
      - The slice table is one table for all sets, with one bank pointer, one valid
        bit, one owner and one swap.
-     - ``test_tables.py``, DE upload of one set's slices followed by a swap.
+     - ``test_tables.py``: ``test_one_set_slices_de``, and ``test_tracker.py``: ``test_one_set_slices_identity_de``, both from random memory contents.
    * - R5
      - The tracker reads a never-written slice RAM after reset, and its swaps never set
        the valid bit, so tracking from reset never reaches the data.
      - high
      - The tracker reads identity while the slice table is not valid, and a complete
        walk marks its bank complete so the swap sets valid.
-     - Not yet covered: the tracker is not built.
+     - ``test_tracker.py``: ``test_drift_interval_1_se`` and ``_de`` run from reset with no slice upload.
    * - R6
      - One stuck reference channel flags every view and a global freeze stops all
        tracking. Random reference outliers leave too few usable views.
      - high
      - Usability is decided per converter, and a converter enable mask retires a dead
        reference. CRC and completeness stay per view.
-     - Not yet covered: the tracker is not built.
+     - ``test_tracker.py``: ``test_drift_stuck_and_outliers_se`` and ``_de``.
    * - R7
      - A dark swap during a flat capture, or a flat capture without a valid dark table,
        mixes offsets inside the flat sum.
      - medium
      - An armed capture locks its set's dark table, a dark swap is refused while it
        runs, and flat arming needs a valid dark table.
-     - Not yet covered: the capture engines are not built. The refusal logic of the
-       table manager is in place.
+     - ``test_capture.py``: ``test_arm_refusals_se`` and ``_de``, and ``test_regs.py``: ``test_capture_commands``.
    * - R8
      - A dark capture on the raw sample sees tracked slice drift as leakage in every
        frame and never completes, or subtracts the drift twice.
      - high
      - Dark capture works on ``16 X - o`` compared with the channel offset, and a
        discarded-frame limit ends a capture with an error status.
-     - Not yet covered: the capture engines are not built.
+     - ``test_capture.py``: ``test_slice_recapture`` (nonzero slice offsets) and ``test_discard_limit`` (leakage in every frame).
    * - R9
      - An even tracker interval visits only half the slices, and in DE only one kV.
      - medium
      - The interval is odd. An even value is stored as the next odd value.
-     - ``test_regs.py`` checks the stored value. The drift run is not yet covered.
+     - ``test_regs.py`` checks the stored value. ``test_tracker.py``: ``test_drift_interval_3_se`` and ``_de`` miss the drift target, which is listed as a known issue.
    * - R10
      - Input FIFO sizing rested on a test-only link model, and a full-rate burst of a
        whole view needs about 3,300 entries.
      - medium
      - The specification states the link limit, the input FIFO holds 256 beats and
        input beyond the limit gets backpressure without loss.
-     - ``test_stream.py`` throughput run at full size and burst beyond the limit.
+     - ``test_stream.py``: ``test_stream_throughput_full_se`` and ``_de`` at the link limit, ``test_stream_backpressure`` beyond it, and ``test_badchan.py``: ``test_throughput_bad_channels``.
    * - R11
      - The gain clamp invariant fails for gains committed before the clamp changed or
        uploaded over AXI.
      - medium
      - AXI-written gains outside the clamp are stored as bad, and the datapath treats a
        valid gain outside the current clamp as bad and counts it.
-     - ``test_tables.py`` clamp tests. Flat captures are not yet covered.
+     - ``test_tables.py``: ``test_flat_clamp``, and ``test_capture.py``, which reads the whole flat table back after every flat capture.
    * - R12
      - The reciprocal has little margin against its 2^-22 error bound.
      - low
@@ -112,7 +110,7 @@ Findings
      - Ingest keeps a per-channel history (low 11 bits of the last code and a run
        count) in two banks that alternate by view, and flags a channel whose code has
        not changed for ``STUCK_VIEWS`` views.
-     - ``test_stream.py`` stuck-code test. The flat capture part is not yet covered.
+     - ``test_stream.py``: ``test_stream_errors`` (stuck codes), and ``test_capture.py``: ``test_flat_corners`` (a stuck channel in flat frames is marked bad).
    * - S2
      - A dark capture absorbs the injected charge into the injection channel's offset,
        so the flat capture marks it bad and the tracker never updates any converter.
@@ -120,7 +118,7 @@ Findings
      - The specification requires injection to be off for dark captures and on for
        flat captures and scans, and the tracker makes no update while a dark capture
        is armed.
-     - Not yet covered: the tracker and capture engines are not built.
+     - ``test_tracker.py``: ``test_dark_capture_freezes`` and ``test_drift_captured_tables_se``.
    * - S3
      - A 32-bit dark sum of ``16 X - o`` overflows for dark levels from 131,072 codes
        at N = 1,024, and the offset is silently wrong.
@@ -128,25 +126,25 @@ Findings
      - The dark sum holds the difference from the prior, bounded by the 17-bit
        distance limit, and the offset pass adds the prior back, read in cycles the
        datapath leaves free.
-     - Not yet covered: the capture engines are not built.
+     - ``test_review_cases.py``: ``test_high_dark_level`` (dark level of 150,000 codes at N = 1,024).
    * - S4
      - An AXI read of a shadow bank and the capture pass writing it need the single
        RAM port in one cycle, so a write is lost in a bank later marked complete.
      - high
      - The owner's writes have priority, and the AXI read waits for a cycle without
        one.
-     - Not yet covered: needs readback during a gain pass and a tracker walk.
+     - ``test_review_cases.py``: ``test_shadow_reads_pass`` and ``test_shadow_reads_walk``.
    * - S5
      - A burst limit stated per burst, with no gap between bursts, lets a link send
        a whole view almost back to back and overflow the 256-beat input FIFO.
      - medium
      - The limit holds for every window: at most ``185 + 0.82 W`` beats in any W
        cycles.
-     - ``test_stream.py`` throughput run with the adversarial burst pattern.
+     - ``test_stream.py``: the throughput runs drive the link at the window limit, including many bursts separated by single idle cycles.
    * - S6
      - A header with a corrupted view number counts thousands of missing views before
        its CRC fails, and the next good view counts a second false gap.
      - medium
      - The gap is evaluated at the trailer and only with a good CRC. After a CRC
        failure the expected number advances by one.
-     - ``test_stream.py`` corrupted-header test.
+     - ``test_stream.py``: ``test_stream_errors`` (corrupted header view number).

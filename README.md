@@ -84,17 +84,46 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Throughput | full rate with 10% random output stalls, input ready never low, no view lost | 0.80 beats per cycle in, input ready high in every cycle, every view out, SE and DE at 512 converters | `make test` (`test_stream.py`, throughput) |
 | Reciprocal accuracy | relative error below 2^-22 | worst 2^-23.68 over 138,448 operands | `make test` (`dv/units/recip`) |
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
-| Drift tracking | 0.5% slice gain step below 0.01% within 200 views | see the known issues | `make test` (`test_tracker.py`) |
-| Clock, SE | 480 MHz at the slow corner | worst setup slack +327 ps before placement | `make synth` |
+| Drift tracking | 0.5% slice gain step below 0.01% within 200 views | with `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) worst slice after 200 views, 0.0017% with a stuck reference and outliers. With `TRK_INTERVAL` 3: 0.051%, missed (see known issues) | `make test` (`test_tracker.py`) |
+| Clock | 480 MHz at the slow corner | worst setup slack +327 ps (SE) and +517 ps (DE) before placement, data pins only | `make synth` |
 
-`make synth` on SE at 512 converters gives 149,035 standard cells (22,231 sequential)
-and 147 macros (128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64), with
-20,268 um^2 of standard cells and 489,283 um^2 in all.
+`make synth` at 512 converters gives the figures below. The table memories are macros,
+so they take nearly all of the area.
+
+| Build | Standard cells (sequential) | Macros | Cell area | Total area |
+|---|---|---|---|---|
+| SE | 149,035 (22,231) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,268 um^2 | 489,283 um^2 |
+| DE | 178,753 (27,441) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,361 um^2 | 721,315 um^2 |
+
+The first run missed the clock by 195 ps in the stuck-code history, where the compare
+drove the write data of all 32 history macros. The history write is now registered one
+stage later.
 
 ## Known issues
 
-- Layout (`make pnr`), coverage and formal targets do not exist yet.
-- Hold timing is not reported, because the fast-corner libraries of the platform do not
-  load together with the slow ones in the timing script.
-- The capture, tracker and bad-channel tests run at reduced size only, apart from the
-  full-size throughput runs.
+- The drift target is missed with `TRK_INTERVAL` 3. Each slice then gets about 8
+  injection updates in 200 views, and a step of 2^-2 leaves 0.051% of a 0.5% gain step
+  against the 0.01% target (`test_drift_interval_3_se` and `_de`, which stay in the
+  suite as expected failures). The target is met with `TRK_INTERVAL` 1.
+- The drift target holds only with injection noise below about 20 LSB rms. The tests use
+  4 LSB, and realistic shot noise would leave about 0.07% even with `TRK_INTERVAL` 1.
+- Two planted faults of the flat capture (M025, M026) cannot be caught by any test: one
+  is a reset value that the capture's mode select hides, the other repeats an identical
+  accumulator write. M026 is waived with its reason, M025 has neither a proof nor a
+  waiver, so the flat capture's share of the mutants does not run in CI. M020 of the
+  table manager is waived. M001, M012 and M013 are marked equivalent, with eqy proofs
+  run by `make mutant-proofs`.
+- Layout (`make pnr`), coverage and formal targets do not exist yet, so the netlist
+  has had no gate-level test and no hold check.
+- The timing figures are from synthesis before placement, with the reset network
+  excluded because it is unbuffered until placement.
+- The capture, tracker and bad-channel tests run at reduced size, apart from the
+  full-size throughput runs. The flat sum's saturation at 2^31 and the capture's
+  cycle-exact arm boundary are not tested.
+- If tracking is switched off during a walk, the slice shadow can keep a complete bit
+  from before while only part of it is updated, and a later software swap would make
+  that mix valid. Mark or upload the slice table before swapping it in by software.
+- In DE, the slice bit of the `COMPLETE` readback shows set 0 only.
+- Slice writes over AXI take about four cycles per beat because each is a
+  read-modify-write, and AXI reads of an active bank can wait for the whole of a view
+  streaming at full rate.
