@@ -107,12 +107,13 @@ stage later.
   suite as expected failures). The target is met with `TRK_INTERVAL` 1.
 - The drift target holds only with injection noise below about 20 LSB rms. The tests use
   4 LSB, and realistic shot noise would leave about 0.07% even with `TRK_INTERVAL` 1.
-- Two planted faults of the flat capture (M025, M026) cannot be caught by any test: one
-  is a reset value that the capture's mode select hides, the other repeats an identical
-  accumulator write. M026 is waived with its reason, M025 has neither a proof nor a
-  waiver, so the flat capture's share of the mutants does not run in CI. M020 of the
-  table manager is waived. M001, M012 and M013 are marked equivalent, with eqy proofs
-  run by `make mutant-proofs`.
+- Four planted faults cannot be caught by any test, because no port shows their effect.
+  M013 (a reciprocal stage register loading while its stage is empty) and M020 (a table
+  manager value that only a refused capture could read) are waived with their reasons.
+  M025 and M026 of the flat capture (a reset value hidden by the capture's mode select,
+  and a repeated identical accumulator write) have neither a proof nor a waiver, so the
+  flat capture's share of the mutants does not run in CI. M001 and M012 are marked
+  equivalent, with eqy proofs run by `make mutant-proofs`.
 - Layout (`make pnr`), coverage and formal targets do not exist yet, so the netlist
   has had no gate-level test and no hold check.
 - The timing figures are from synthesis before placement, with the reset network
