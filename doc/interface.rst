@@ -893,8 +893,8 @@ Index  Event           Occurs
 22     FLAT_STICKY     for each channel bad because of a flagged flat sample
 23     CAP_ERROR       when a capture fails
 24     ARM_REFUSED     for each refused arm
-25     TRK_FROZEN      for each view not usable by the tracker
-26     TRK_SKIP_CONV   for each converter skipped in a usable view
+25     TRK_FROZEN      for each view the tracker freezes
+26     TRK_SKIP_CONV   for each converter that a walk skips
 27     INTERP_FAIL     for each sample flagged INTERP_F
 28     CAP_DONE        when a capture completes
 29     TRK_SWAP        when the tracker requests a slice swap
