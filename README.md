@@ -85,7 +85,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Reciprocal accuracy | relative error below 2^-22 | worst 2^-23.68 over 138,448 operands | `make test` (`dv/units/recip`) |
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
 | Drift tracking | 0.5% slice gain step below 0.01% within 200 views | with `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) worst slice after 200 views, 0.0017% with a stuck reference and outliers. With `TRK_INTERVAL` 3: 0.051%, missed (see known issues) | `make test` (`test_tracker.py`) |
-| Clock | 480 MHz at the slow corner | worst setup slack +378 ps (SE) and +517 ps (DE) before placement, data pins only | `make synth` |
+| Clock | 480 MHz at the slow corner | worst setup slack +378 ps (SE) and +451 ps (DE) before placement, data pins only | `make synth` |
 
 `make synth` at 512 converters gives the figures below. The table memories are macros,
 so they take nearly all of the area.
@@ -93,7 +93,7 @@ so they take nearly all of the area.
 | Build | Standard cells (sequential) | Macros | Cell area | Total area |
 |---|---|---|---|---|
 | SE | 148,792 (22,201) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,231 um^2 | 489,246 um^2 |
-| DE | 178,753 (27,441) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,361 um^2 | 721,315 um^2 |
+| DE | 179,120 (27,413) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,339 um^2 | 721,293 um^2 |
 
 The first run missed the clock by 195 ps in the stuck-code history, where the compare
 drove the write data of all 32 history macros. The history write is now registered one
