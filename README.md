@@ -69,7 +69,7 @@ make lint test elab mutants
 | `make test` | Every cocotb test under `dv/` on Verilator with assertions on, in parallel with pytest-xdist. Top-level tests run at 4 converters, the throughput tests at 512. |
 | `make elab` | Yosys reads both builds at 4 and 512 converters and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. |
-| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent. Not part of CI. |
+| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001 and M012, both proved, about an hour together on this machine). Not part of CI. |
 | `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist at the slow corner. Not part of CI. |
 
 The RTL file lists are `rtl/vhc_se.f` and `rtl/vhc_de.f`, and `rtl/chk.f` lists the
