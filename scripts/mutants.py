@@ -534,6 +534,18 @@ def locate(lines: list[str], row: dict[str, str]) -> int | None:
     return moved
 
 
+def apply_fault(target: Path, row: dict[str, str]) -> bool:
+    """Replace the row's old line in a copied file by its new text, keeping the indent."""
+    lines = target.read_text().split("\n")
+    number = locate(lines, row)
+    if number is None:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return True
+
+
 def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, str], str, float]:
     start = time.monotonic()
     work = WORK_DIR / row["id"]
@@ -549,15 +561,8 @@ def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, st
     target = rtl_copy.joinpath(*relative.parts[1:])
     if not target.is_file():
         return row, "line gone (file missing)", 0.0
-    lines = target.read_text().split("\n")
-    number = locate(lines, row)
-    if number is None:
+    if not apply_fault(target, row):
         return row, "line gone", 0.0
-
-    # Apply fault to the copy
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    target.write_text("\n".join(lines))
 
     sim_dir = work / "sim"
     status, code = run_pytest(
@@ -666,14 +671,9 @@ def prove(args: argparse.Namespace) -> int:
         shutil.copytree(RTL_DIR, work / "gold")
         shutil.copytree(RTL_DIR, work / "gate")
         target = work / "gate" / Path(row["file"]).relative_to("rtl")
-        lines = target.read_text().split("\n")
-        number = locate(lines, row)
-        if number is None:
+        if not apply_fault(target, row):
             failures.append(f"{row['id']}: line gone")
             continue
-        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"]
-        target.write_text("\n".join(lines))
         shutil.copy(proof, work / proof.name)
         print(f"mutants: proving {row['id']} equivalent with {proof.relative_to(REPO_DIR)}")
         log = work / "eqy.log"
