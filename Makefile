@@ -6,9 +6,10 @@ ELAB_NUM_CONV ?= 4 512
 TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)
 PYTEST_ARGS ?=
 MUTANT_ARGS ?=
+FORMAL_ARGS ?=
 SYNTH_FLOW_ARGS ?=
 
-.PHONY: lint test elab mutants mutant-proofs synth clean
+.PHONY: lint test elab formal mutants mutant-proofs synth clean
 
 lint:
 	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
@@ -18,6 +19,9 @@ test:
 
 elab:
 	VHC_BUILDS="$(BUILDS)" VHC_ELAB_NUM_CONV="$(ELAB_NUM_CONV)" scripts/elab.sh
+
+formal:
+	$(PYTHON) scripts/formal.py $(FORMAL_ARGS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run $(MUTANT_ARGS)
@@ -33,5 +37,5 @@ synth:
 	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_FLOW_ARGS) || exit 1; done
 
 clean:
-	rm -rf build/sim build/elab build/mutants build/synth build/venv build/pip-cache
+	rm -rf build/sim build/elab build/formal build/mutants build/synth build/venv build/pip-cache
 	find dv scripts -name __pycache__ -type d -prune -exec rm -rf {} +
