@@ -388,16 +388,19 @@ and writes go only to shadow banks.
 Each bank has a complete bit. A table is valid when its active bank is complete. A
 bank becomes complete when a capture pass or a tracker walk has written all of it, or
 when you mark the shadow complete with the ``COMPLETE`` register. Any write to a bank by
-AXI clears its complete bit.
+AXI clears its complete bit. The first write of a tracker walk clears the complete bit of
+the slice shadow for every set, so a walk that stops before its last converter leaves
+the shadow incomplete, and a swap of that shadow clears the slice valid bit.
 
 The slice table keeps its complete bit per set. Each slice bank also has a written bit
 per set, which is set by every AXI write to that set's half of the bank and by every
 tracker walk, and cleared only by reset. ``COMPLETE`` marks a set's half of the slice
-shadow complete only when that half is written, and a tracker walk marks both halves
-complete. The slice table is valid for a set when the set's half of the active bank is
-complete. A half that was never written since reset therefore reads as identity even
-after the other set's half was uploaded, marked complete and swapped in. The slice
-table still has one bank pointer, one owner and one swap for all sets.
+shadow complete only when that half is written, and a tracker walk that writes every
+converter marks both halves complete. The slice table is valid for a set when the set's
+half of the active bank is complete. A half that was never written since reset therefore
+reads as identity even after the other set's half was uploaded, marked complete and
+swapped in. The slice table still has one bank pointer, one owner and one swap for all
+sets.
 
 In DE the set of a view is its header's KV bit. In SE the set is always 0.
 
@@ -479,7 +482,11 @@ Meeting                              Outcome
 ===================================  =============================================
 AXI read of an active bank and the   The datapath reads. The AXI read waits for a
 datapath                             cycle in which the datapath does not read that
-                                     memory, so it can wait while a view streams.
+                                     memory (see Read wait below).
+AXI read of an active bank and a     They take turns in the cycles that the datapath
+capture's prior read or the          leaves free. When both wait in such a cycle,
+tracker's slice read                 the one that was not served in the last such
+                                     cycle with both waiting goes first.
 AXI read of a shadow bank and the    The owner writes. The AXI read waits for a
 owner's write (capture pass or       cycle without an owner write. It returns the
 tracker walk)                        old or the new entry, never a mix.
@@ -491,6 +498,50 @@ datapath
 Tracker's slice read and the         The datapath reads first, the tracker waits.
 datapath
 ===================================  =============================================
+
+Read wait
+~~~~~~~~~
+
+An AXI read of an active bank waits for the cycles in which the datapath reads that
+memory, and for at most one read of a capture or the tracker. The datapath reads the
+dark and flat tables of a set once for every sample of a view of that set, and the slice
+table once for every converter of a view. The wait below runs from the AR handshake to
+``s_axi_rvalid`` of the burst's first beat, for a burst whose first beat reads an active
+bank and that arrives while the slave has no other burst in service or waiting. Without
+any wait ``s_axi_rvalid`` rises 5 cycles after the AR handshake: the beat tries the
+memory 2 cycles after the handshake, and its data leaves 3 cycles after it gets the
+memory.
+
+Take S as the number of cycles from the first try to the cycle in which the beat gets
+the memory. At most two of them are free of datapath reads, so the other S - 2 cycles
+carry samples that the input delivered in a window of about S cycles. The wait therefore
+follows from the link burst limit (at most ``185 + 0.82 W`` beats in any W consecutive
+cycles) and from the samples already queued when the wait starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound on S
+     - AR handshake to ``s_axi_rvalid``
+   * - ``m_axis_tready`` high in every cycle since reset, input within the link burst limit
+     - S - 2 <= 185 + 0.82 (S + 1), so S <= 1,043
+     - at most 1,047 cycles
+   * - Any ``m_axis_tready`` pattern, input within the link burst limit
+     - S - 2 <= 262 + 185 + 0.82 S, so S <= 2,494
+     - at most 2,498 cycles
+   * - Input beyond the link burst limit
+     - none
+     - not bounded
+
+With the output always ready the datapath takes every beat as it arrives, so its reads
+follow the input with a fixed delay, shifted by at most one cycle where a header closes
+an open view. Under output backpressure the datapath can read without a break for as long
+as queued beats remain, and the queue holds at most 262 samples (256 in the input FIFO
+and 6 in the framing stages). An output stall cannot lengthen the wait beyond this,
+because the datapath reads nothing while it has no credit. Input beyond the link limit
+(for example one beat in every cycle) can keep the datapath reading for a whole view of
+the set, whose header and trailer leave the only free cycles.
 
 Swaps, ownership and locks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -569,13 +620,21 @@ discarded counts. From then until the capture ends, the capture owns the shadow 
 table and locks the dark table of its set (``TABLE_OWNER``).
 
 A view is used by the capture when its header is accepted on ``s_axis`` in or after the
-cycle in which the write of ``CAP_CMD.ARM`` completes. A view whose header was accepted
-two or more cycles before that cycle is not used. A header accepted in the cycle just
-before it is used only when it closed an open view (NO_TRAILER). Views of the other set
-are not frames of the capture, so they are neither accepted nor discarded. Every other
-used view is a frame. A frame is accepted at its trailer when the view is usable and,
-for a mean dark capture, it is not a leakage frame. Otherwise it is discarded
-(FRAME_DISCARD) and costs nothing, the last frame of a capture included.
+cycle in which the write of ``CAP_CMD.ARM`` completes (the APB cycle with ``pready``
+high). A view whose header was accepted in an earlier cycle is not used, whether or not
+that header closed an open view. The rule counts views, so it holds whatever the input
+FIFO holds. Views of the other set are not frames of the capture, so they are neither
+accepted nor discarded. Every other used view is a frame. A frame is accepted at its
+trailer when the view is usable and, for a mean dark capture, it is not a leakage frame.
+Otherwise it is discarded (FRAME_DISCARD) and costs nothing, the last frame of a capture
+included.
+
+The capture judges a frame (accepts or discards it) 21 cycles after its trailer is
+accepted on ``s_axis``. For a view closed by the next header (NO_TRAILER), the cycle in
+which that header is accepted takes the place of the trailer's. This latency holds while
+the datapath takes every beat as it arrives, which is the case when ``m_axis_tready`` has
+been high in every cycle since reset. Under output backpressure the judgement comes later
+by the time the view's beats wait in the input FIFO.
 
 After N accepted frames the capture runs its pass over every channel, writes the shadow
 table, marks it complete and ends with STATE done and RESULT ok (CAP_DONE). The capture
@@ -588,6 +647,14 @@ table in with ``SWAP``.
 aborted. It has no effect during the pass or when no capture is armed. A write with both
 ARM and ABORT set acts as an arm followed by an abort. STATE and the counts keep their
 values until the next accepted arm.
+
+An abort whose write completes in cycle T acts before any judgement made in cycle T or
+later. A frame judged in cycle T or later is neither accepted nor discarded, and nothing
+of it reaches the accumulator or the counts. A frame judged in cycle T - 1 or earlier
+counts as usual. When it was the N-th accepted frame, the capture is then in its pass and
+the abort has no effect. With the latency above, a frame whose trailer is accepted on
+``s_axis`` in cycle r counts (accepted or discarded) before an abort that completes in
+cycle T exactly when r + 21 < T.
 
 The pass takes one channel per cycle. A mean dark pass reads the prior of each channel
 from the active dark table only in cycles in which the datapath does not read that
@@ -634,9 +701,19 @@ Flat capture
 
 A flat capture accumulates, per channel, ``p = floor((scaled + 32) / 64)``, the
 offset-corrected sample after the slice gain rounded to an integer, over every sample of
-the accepted frames. The sum S has 32 bits and saturates at -2^31 and 2^31 - 1. A
-flagged sample (SAT_IN, STUCK or TAG_ERR) still adds its p and sets the channel's sticky
-flag. With ``T = FLAT_TARGET`` the pass computes, for each channel,
+the accepted frames. The sum S has 32 bits, and each addition saturates at -2^31 and
+2^31 - 1. A flagged sample (SAT_IN, STUCK or TAG_ERR) still adds its p and sets the
+channel's sticky flag.
+
+Legal input can reach both limits, but only in a capture of 1,023 or 1,024 frames. The
+largest p of an unflagged sample is 2,101,244 (X = 2^20 - 2 below a ``SAT_LEVEL`` of
+2^20 - 1, O = 0, o = -2^15, g = 2^24 - 1), and the smallest p is -2,101,248 (X = 0,
+O = 2^24 - 1, o = 2^15 - 1, the same g). 1,022 frames sum to at most 2,147,471,368 and
+at least -2,147,475,456, inside the limits, while 1,023 frames at the extremes pass
+them. A sum that saturates has lost part of the flat signal, so the pass treats a final
+S of 2^31 - 1 like a set sticky flag, and a final S of -2^31 is low.
+
+With ``T = FLAT_TARGET`` the pass computes, for each channel,
 
 .. code-block:: text
 
@@ -644,15 +721,16 @@ flag. With ``T = FLAT_TARGET`` the pass computes, for each channel,
    else  n  = floor(log2 S), M = mantissa of the reciprocal of S
          G0 = floor((T * N * M + 2^(1 + n)) / 2^(2 + n))          (LSB 2^-22)
          G  = GAIN_MAX when G0 > GAIN_MAX, GAIN_MIN when G0 < GAIN_MIN, else G0
-         B  = 1 when the sticky flag is set or G0 lies outside [GAIN_MIN, GAIN_MAX]
+         B  = 1 when the sticky flag is set, S = 2^31 - 1, or G0 lies outside
+              [GAIN_MIN, GAIN_MAX]
 
 and writes G and B into the shadow flat table. The reciprocal guarantees
 ``|M * S / 2^(24 + n) - 1| < 2^-22``, so G0 lies within ``T * N / S + 1/2`` LSB of the
 real quotient ``T * N * 2^22 / S``, which is 1.5 LSB for a gain of one. G0 is not
 bit-exact against the real quotient, and a model of it must allow this tolerance,
 including on which side of a clamp limit G0 falls. Each bad channel is counted once,
-under the first of FLAT_LOW (low), FLAT_STICKY (sticky flag) and FLAT_CLAMP (G0 outside
-the clamp).
+under the first of FLAT_LOW (low), FLAT_STICKY (sticky flag or S = 2^31 - 1) and
+FLAT_CLAMP (G0 outside the clamp).
 
 Tracker
 -------
@@ -755,8 +833,10 @@ and r does not depend on them, so no step is lost or applied twice.
 ``TRK_STATUS.WALKING`` is 1 from the start of a walk until its last write, and
 ``TRK_STATUS.SWAP_PENDING`` from the swap request until the swap is taken. When you
 clear ``TRACK_ENABLE`` during a walk, the walk stops at once and requests no swap. The
-shadow keeps the words written so far and its complete bit as it was, so upload or
-mark the slice table yourself before you swap it.
+shadow keeps the words written so far. The walk's first write cleared the shadow's
+complete bit for every set, so a swap of that shadow makes the slice table not valid
+until you upload the shadow or mark it with ``COMPLETE``. A walk stopped before its
+first write leaves the shadow and its complete bits unchanged.
 
 Bad-channel handler
 -------------------
@@ -810,7 +890,9 @@ Offset   Name               Type  Fields                                        
                                   4 OUTPUT_EMPTY, 5 SWAP_PENDING
 0x010    SWAP               W1    4:0 request swap; reads the pending swaps     0
 0x014    COMPLETE           W1    4:0 mark shadow complete; reads the shadow    0
-                                  complete bits
+                                  complete bits, where bit 4 reads 1 only
+                                  when the slice shadow is complete for
+                                  every set of the build
 0x018    TABLE_ACTIVE       RO    4:0 active bank of each table                 0
 0x01C    TABLE_VALID        RO    4:0 valid bit of each table, bit 4 for the    0
                                   slice table of set 0, 5 slice table of
@@ -890,7 +972,8 @@ Index  Event           Occurs
 19     REJECT_LIMIT    for each channel that kept its prior
 20     FLAT_LOW        for each channel bad because of a low flat sum
 21     FLAT_CLAMP      for each channel bad because its gain was clamped
-22     FLAT_STICKY     for each channel bad because of a flagged flat sample
+22     FLAT_STICKY     for each channel bad because of a flagged flat sample or a sum
+                       at 2^31 - 1
 23     CAP_ERROR       when a capture fails
 24     ARM_REFUSED     for each refused arm
 25     TRK_FROZEN      for each view the tracker freezes

@@ -48,6 +48,7 @@
 #define VHC_SWAP_SHIFT 0
 #define VHC_SWAP_MASK 0x0000001Fu
 
+/* On read, the slice bit of COMPLETE is 1 only when the slice shadow is complete for every set */
 #define VHC_COMPLETE_OFFSET 0x014u
 #define VHC_COMPLETE_RESET 0x00000000u
 #define VHC_COMPLETE_SHIFT 0
