@@ -7,10 +7,22 @@ VHC_BUILD ?= se
 VHC_NUM_CONV ?= 512
 VHC_FILE_LIST ?= $(VHC_ROOT)/rtl/vhc_$(VHC_BUILD).f
 
+# Select a unit for layout unit by unit; empty selects the whole build
+VHC_UNIT ?=
+VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
+VHC_SET_UNITS = ingest correct table_mgr capture tracker ctrl
+
 export PLATFORM = asap7
+ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_$(VHC_BUILD)
-export DESIGN_NICKNAME = $(DESIGN_NAME)
 export VERILOG_TOP_PARAMS = NUM_CONV $(VHC_NUM_CONV)
+else
+export DESIGN_NAME = vhc_$(VHC_UNIT)
+ifneq ($(filter $(VHC_UNIT),$(VHC_SET_UNITS)),)
+export VERILOG_TOP_PARAMS = NUM_SETS $(VHC_NUM_SETS) NUM_CONV $(VHC_NUM_CONV)
+endif
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Read sources from the file list, which names them relative to the repository root
 export VERILOG_FILES = $(addprefix $(VHC_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*$$::' $(VHC_FILE_LIST))))
@@ -38,3 +50,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Use at most four threads
 export NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+
+# Floorplan and placement for layout at reduced size
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT ?= 100

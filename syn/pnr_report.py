@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Layout summary from the flow's reports."""
+
+from __future__ import annotations
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CORNER_LINE = re.compile(
+    r"^corner (?P<corner>\w+) (?P<check>setup|hold) worst_slack_ps (?P<worst>-?[\d.]+) "
+    r"total_negative_slack_ps (?P<total>-?[\d.]+)$"
+)
+COUNT_LINE = re.compile(r"^(?P<key>signal_nets|unrouted_nets) (?P<value>\d+)$")
+
+METRICS = {
+    "std_cells": "finish__design__instance__count__stdcell",
+    "std_area": "finish__design__instance__area__stdcell",
+    "macros": "finish__design__instance__count__macros",
+    "macro_area": "finish__design__instance__area__macros",
+    "die_area": "finish__design__die__area",
+    "fill_cells": "finish__design__instance__count__class:fill_cell",
+    "tap_cells": "finish__design__instance__count__class:tap_cell",
+    "sequential": "finish__design__instance__count__class:sequential_cell",
+}
+ROUTE_METRICS = {
+    "drc_errors": "detailedroute__route__drc_errors",
+    "antenna_nets": "detailedroute__antenna__violating__nets",
+}
+
+
+class ReportError(Exception):
+    """A report, section or line is missing or unreadable."""
+
+
+def load_json(path: Path) -> dict:
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path.name} is not valid JSON: {error}") from error
+
+
+def pick(metrics: dict, keys: dict[str, str], source: str) -> dict[str, float]:
+    values = {}
+    for name, key in keys.items():
+        if key not in metrics:
+            raise ReportError(f"{source} has no {key}")
+        values[name] = float(metrics[key])
+    return values
+
+
+def read_corners(path: Path) -> tuple[dict[tuple[str, str], tuple[float, float]], dict[str, int]]:
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    slacks = {}
+    counts = {}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip():
+            continue
+        corner = CORNER_LINE.match(line)
+        count = COUNT_LINE.match(line)
+        if corner:
+            key = (corner["corner"], corner["check"])
+            slacks[key] = (float(corner["worst"]), float(corner["total"]))
+        elif count:
+            counts[count["key"]] = int(count["value"])
+        else:
+            raise ReportError(f"{path.name} line {number} not understood: {line!r}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path.name} has no {check} figure at {corner}")
+    for key in ("signal_nets", "unrouted_nets"):
+        if key not in counts:
+            raise ReportError(f"{path.name} has no {key} line")
+    return slacks, counts
+
+
+def count_drc_entries(path: Path) -> int:
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", type=Path, required=True)
+    parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--corner-report", type=Path, required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--num-conv", required=True)
+    args = parser.parse_args()
+
+    try:
+        finish = pick(load_json(args.logs / "6_report.json"), METRICS, "6_report.json")
+        route = pick(load_json(args.logs / "5_2_route.json"), ROUTE_METRICS, "5_2_route.json")
+        drc_entries = count_drc_entries(args.reports / "5_route_drc.rpt")
+        slacks, counts = read_corners(args.corner_report)
+    except ReportError as error:
+        print(f"pnr_report: {args.build} {args.design}: {error}", file=sys.stderr)
+        return 2
+
+    logic_cells = int(finish["std_cells"] - finish["fill_cells"] - finish["tap_cells"])
+    print(f"Layout of {args.design} ({args.build.upper()} build, NUM_CONV {args.num_conv})")
+    print(f"  standard cells            {int(finish['std_cells']):>10} "
+          f"({logic_cells} without fill and tap cells, {int(finish['sequential'])} sequential)")
+    print(f"  macros                    {int(finish['macros']):>10}")
+    print(f"  standard cell area        {finish['std_area']:>10.1f} um^2")
+    print(f"  macro area                {finish['macro_area']:>10.1f} um^2")
+    print(f"  die area                  {finish['die_area']:>10.1f} um^2")
+    print(f"  router DRC violations     {int(route['drc_errors']):>10} ({drc_entries} in the DRC report)")
+    print(f"  antenna violating nets    {int(route['antenna_nets']):>10}")
+    print(f"  unrouted signal nets      {counts['unrouted_nets']:>10} of {counts['signal_nets']}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            worst, total = slacks[(corner, check)]
+            print(f"  {check:<5} at {corner:<2} worst slack {worst:>10.1f} ps, total negative {total:.1f} ps")
+
+    failures = []
+    if route["drc_errors"] != 0 or drc_entries != 0:
+        failures.append("router DRC violations")
+    if counts["unrouted_nets"] != 0:
+        failures.append("unrouted nets")
+    for (corner, check), (worst, _) in sorted(slacks.items()):
+        if worst < 0.0:
+            failures.append(f"negative {check} slack at {corner}")
+    if failures:
+        print(f"  result                    FAIL ({', '.join(failures)})")
+        return 1
+    print("  result                    PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
