@@ -483,7 +483,7 @@ def test_slice_halves_are_valid_per_set():
     words = vm.slice_words(np.arange(entries) - 8, np.full(entries, 3 << 21))
     assert model.axi_write(vm.table_address(vm.REGION_SLICE, 0, 1, 0), words.tolist()) == vm.RESP_OKAY
     model.apb_write(vm.REG_COMPLETE, 1 << vm.TBL_SLICE)
-    assert model.unspecified_bits(vm.REG_COMPLETE) == 1 << vm.TBL_SLICE
+    assert model.apb_read(vm.REG_COMPLETE) == (0, False)
     model.apb_write(vm.REG_SWAP, 1 << vm.TBL_SLICE)
     model.settle()
     assert model.apb_read(vm.REG_TABLE_VALID) == (1 << 4, False)
@@ -503,7 +503,9 @@ def test_slice_write_clears_only_its_half():
     for set_index in range(2):
         model.axi_write(vm.table_address(vm.REGION_SLICE, set_index, 1, 0), words)
     model.apb_write(vm.REG_COMPLETE, 1 << vm.TBL_SLICE)
+    assert model.apb_read(vm.REG_COMPLETE) == (1 << vm.TBL_SLICE, False)
     model.axi_write(vm.table_address(vm.REGION_SLICE, 1, 1, 5), [0])
+    assert model.apb_read(vm.REG_COMPLETE) == (0, False)
     model.apb_write(vm.REG_SWAP, 1 << vm.TBL_SLICE)
     model.settle()
     assert model.apb_read(vm.REG_TABLE_VALID) == (1 << 4, False)

@@ -356,10 +356,11 @@ class CaptureModel:
             quotients[channel] = quotient
             g0_low[channel] = max(0, ceil_fraction(quotient - tolerance))
             g0_high[channel] = floor_fraction(quotient + tolerance)
+        # A sum that saturated at the top has lost signal and counts as sticky
         return PassResult(
             mode=config.mode,
             low=low,
-            sticky=self.sticky.copy(),
+            sticky=self.sticky | (self.total == SUM_MAX),
             quotient=quotients,
             g0_low=g0_low,
             g0_high=g0_high,

@@ -643,7 +643,7 @@ class VhcModel:
             for table in range(TBL_SLICE):
                 if self.complete[table][1 - self.active[table]]:
                     bits |= 1 << table
-            if self.slice_complete[0][1 - self.active[TBL_SLICE]]:
+            if all(self._complete_state(TBL_SLICE, 1 - self.active[TBL_SLICE])):
                 bits |= 1 << TBL_SLICE
             return bits & self.table_exists, False
         if offset == REG_TABLE_ACTIVE:
@@ -667,10 +667,6 @@ class VhcModel:
 
     def unspecified_bits(self, addr: int) -> int:
         """Read bits whose value the specification leaves open."""
-        offset = addr & 0xFFC
-        if offset == REG_COMPLETE and self.num_sets == 2:
-            # One COMPLETE bit reads the slice shadow, which has a complete bit per set
-            return 1 << TBL_SLICE
         return 0
 
     def apb_write(self, addr: int, data: int, strb: int = 0xF) -> bool:

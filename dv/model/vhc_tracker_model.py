@@ -48,7 +48,10 @@ class TrackerView:
 
 @dataclass
 class Walk:
-    """One walk: the view it used, the bank it wrote and what it did to every converter."""
+    """One walk: the view it used, the bank it wrote and what it did to every converter.
+
+    A walk cut short keeps the shadow's content from before it as old_offset and old_gain.
+    """
 
     index: int
     view: int
@@ -63,6 +66,9 @@ class Walk:
     offset_after: np.ndarray
     gain_after: np.ndarray
     record: vm.SwapRecord = field(repr=False, default=None)
+    old_offset: np.ndarray | None = field(repr=False, default=None)
+    old_gain: np.ndarray | None = field(repr=False, default=None)
+    old_written: np.ndarray | None = field(repr=False, default=None)
 
 
 class TrackerModel:
@@ -87,12 +93,18 @@ class TrackerModel:
         self.walks = []
         self.decisions = []
         self.own_records = set()
+        self.cut_views = set()
+        self.cut_walks = []
 
     # Register side
 
     def stopped(self) -> None:
         """TRACK_ENABLE was written as 0: the interval count starts again."""
         self.generation += 1
+
+    def cut(self, index: int) -> None:
+        """TRACK_ENABLE was cleared during the walk of the used view with this input index."""
+        self.cut_views.add(index)
 
     def snapshot(self, view: vm.InputView) -> TrackerView:
         model = self.model
@@ -143,6 +155,8 @@ class TrackerModel:
         self.decisions.append((view.index, decision))
         if decision == FROZEN:
             self.model.count("TRK_FROZEN")
+        elif decision == USED and view.index in self.cut_views:
+            self._cut_walk(view, tables, result, info)
         elif decision == USED:
             self._walk(view, tables, result, info)
         return decision
@@ -186,14 +200,14 @@ class TrackerModel:
         flagged = flags[channel_a] | flags[channel_b] | flags[channel_q]
         return r_a, r_b, q, flagged
 
-    def _walk(self, view, tables, result, info: TrackerView) -> None:
+    def _update(self, view, tables, result, info: TrackerView) -> Walk:
+        """Words a walk of this used view writes, from the entries active when it runs."""
         model = self.model
 
         # The previous walk's swap was taken before this trailer, or the view would be frozen
         if model.pending[vm.TBL_SLICE]:
             model.take_swaps(1 << vm.TBL_SLICE, must_from=view.index + 1)
-        active = model.active[vm.TBL_SLICE]
-        shadow = 1 - active
+        shadow = 1 - model.active[vm.TBL_SLICE]
         offset_before, gain_before = self.active_entries()
 
         # Errors and skip decision
@@ -230,6 +244,44 @@ class TrackerModel:
             new = np.minimum(np.maximum(gain_before[set_index, entry_q] + step, info.gain_min), info.gain_max)
             gain_after[set_index, entry_q[update]] = new[update]
 
+        return Walk(
+            index=view.index,
+            view=number,
+            set=t,
+            bank=shadow,
+            skipped=skip,
+            e_a=e_a,
+            e_b=e_b,
+            d=d,
+            offset_before=offset_before,
+            gain_before=gain_before,
+            offset_after=offset_after,
+            gain_after=gain_after,
+        )
+
+    def _cut_walk(self, view, tables, result, info: TrackerView) -> None:
+        """A walk stopped by clearing TRACK_ENABLE: no swap, and a shadow that is not complete.
+
+        The words it wrote before it stopped are not known, so the shadow counts as never
+        written. The walk the view would have made is kept with the shadow as it was before.
+        """
+        model = self.model
+        walk = self._update(view, tables, result, info)
+        shadow = walk.bank
+        walk.old_offset = vm.to_signed(model.slice_offset[:, shadow], 16)
+        walk.old_gain = model.slice_gain[:, shadow].copy()
+        walk.old_written = model.slice_written[:, shadow].copy()
+        model.slice_written[:, shadow] = False
+        for set_index in range(model.num_sets):
+            model.slice_complete[set_index][shadow] = False
+        self.cut_walks.append(walk)
+
+    def _walk(self, view, tables, result, info: TrackerView) -> None:
+        model = self.model
+        walk = self._update(view, tables, result, info)
+        shadow = walk.bank
+        offset_after, gain_after, skip = walk.offset_after, walk.gain_after, walk.skipped
+
         # Whole words into the shadow, which becomes complete for every set
         model.slice_offset[:, shadow] = offset_after & vm.SLICE_OFFSET_MASK
         model.slice_gain[:, shadow] = gain_after & vm.SLICE_GAIN_MASK
@@ -252,23 +304,8 @@ class TrackerModel:
         model.swap_records[vm.TBL_SLICE].append(record)
         self.own_records.add(id(record))
         model.count("TRK_SWAP")
-        self.walks.append(
-            Walk(
-                index=view.index,
-                view=number,
-                set=t,
-                bank=shadow,
-                skipped=skip,
-                e_a=e_a,
-                e_b=e_b,
-                d=d,
-                offset_before=offset_before,
-                gain_before=gain_before,
-                offset_after=offset_after,
-                gain_after=gain_after,
-                record=record,
-            )
-        )
+        walk.record = record
+        self.walks.append(walk)
 
     def _swap_deadline(self, view: vm.InputView) -> int | None:
         """First view that must use the walk's bank, or None while that is not known yet.
