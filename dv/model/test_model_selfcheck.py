@@ -513,3 +513,40 @@ def test_slice_write_clears_only_its_half():
 
 def to_list(values):
     return [int(value) for value in values]
+
+
+def test_flat_sum_saturates_and_marks_the_top_sticky():
+    print("capture: flat sums of extreme frames saturate; a sum at 2^31 - 1 is bad, one at -2^31 is low")
+    from model.vhc_capture_model import SUM_MAX, SUM_MIN, CaptureModel
+
+    model = make_model()
+    model.apb_write(vm.REG_STUCK_VIEWS, 0)
+    capture = CaptureModel(1, NUM_CONV)
+    regs = dict(model.regs)
+    regs[vm.REG_CAP_CFG] = vm.CAP_MODE_FLAT
+    regs[vm.REG_CAP_FRAMES] = 1024
+    regs[vm.REG_GAIN_MIN] = 0
+    assert capture.arm(regs, [True], [False] * vm.NUM_TABLES, 0, 1) == vm.RESULT_NONE
+
+    # Channel 0 at the largest p, channel 64 at the smallest, the rest of converter 0 at an ordinary level
+    offset = np.full(NUM_CHAN, 16 * 1000, np.int64)
+    offset[0] = 0
+    offset[64:] = (1 << 24) - 1
+    entries = vm.NUM_SLICES * NUM_CONV
+    slice_offset = np.where(np.arange(entries) < 8, -(1 << 15), (1 << 15) - 1)
+    slice_gain = np.full(entries, (1 << 24) - 1, np.int64)
+    values = np.full(NUM_CHAN, 301_000, np.int64)
+    values[0] = (1 << 20) - 2
+    values[64:] = 0
+    tables = vm.ViewTables(set=0, banks=(0, 0, 0), valid=(True, False, True), offset=offset,
+                           slice_offset=slice_offset & 0xFFFF, slice_gain=slice_gain)
+    for number in range(1024):
+        view, = model.ingest(vm.view_beats(number, values))
+        capture.observe(view, tables)
+    assert capture.state == vm.CAP_PASS
+    assert capture.total[0] == SUM_MAX and (capture.total[64:] == SUM_MIN).all()
+    assert (capture.total[1:64] < SUM_MAX).all()
+    result = capture.result_table
+    assert result.sticky[0] and not result.low[0]
+    assert result.low[64:].all()
+    assert not result.sticky[1:64].any() and not result.low[1:64].any()

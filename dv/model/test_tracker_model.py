@@ -246,3 +246,33 @@ def drift(num_sets: int, interval: int, views: int = 200) -> float:
 def test_drift_budget_interval_one():
     assert drift(1, 1) < DRIFT_TARGET
     assert drift(2, 1) < DRIFT_TARGET
+
+
+# Walk cut short
+
+
+def test_cut_walk_leaves_shadow_incomplete():
+    print("tracker: a walk cut by clearing TRACK_ENABLE requests no swap and leaves the shadow incomplete")
+    model = tracking_model(num_sets=2)
+    for number in range(2):
+        run(model, vm.view_beats(number, quiet_codes(), kv=number % 2), early=True)
+        model.settle()
+    assert model.apb_read(vm.REG_COMPLETE) == (1 << vm.TBL_SLICE, False)
+    assert model.valid_bits() >> vm.TBL_SLICE == 3
+    shadow = 1 - model.active[vm.TBL_SLICE]
+    swaps = model.counts[vm.EV["TRK_SWAP"]]
+
+    # Third view cut during its walk
+    model.tracker.cut(2)
+    (view, _, decision), = run(model, vm.view_beats(2, quiet_codes()), early=True)
+    model.apb_write(vm.REG_CTRL, vm.CTRL_ENABLE)
+    assert decision == tm.USED and len(model.tracker.cut_walks) == 1
+    assert model.counts[vm.EV["TRK_SWAP"]] == swaps and not model.pending[vm.TBL_SLICE]
+    assert not model.slice_complete[0][shadow] and not model.slice_complete[1][shadow]
+    assert model.apb_read(vm.REG_COMPLETE) == (0, False)
+    assert model.stored_entry(vm.REGION_SLICE, 0, shadow, 0) is None
+
+    # A software swap makes the slice table invalid for both sets
+    model.apb_write(vm.REG_SWAP, 1 << vm.TBL_SLICE)
+    model.settle()
+    assert model.valid_bits() >> vm.TBL_SLICE == 0
