@@ -18,9 +18,10 @@ module badchan_fv
   localparam int unsigned READ_LATENCY = 5;
   localparam int unsigned ENTRY_W = $bits(out_beat_t) + 1 + $clog2(ROW_LEN);
 
-  // A released beat sits at most ROW_LEN - 2 reads behind the read pointer, then takes the
-  // five read stages
-  localparam int unsigned DRAIN_LIMIT = ROW_LEN - 2 + READ_LATENCY;
+  // Cycles from the beat that releases a beat to that beat leaving. The released beat sits at
+  // most ROW_LEN - 2 reads behind the read pointer, is read in the cycle after, and then takes
+  // the five read stages.
+  localparam int unsigned DRAIN_LIMIT = ROW_LEN - 1 + READ_LATENCY;
 
   // Flags that the handler passes unchanged: SAT_IN, STUCK, TAG_ERR, UNCAL, BAD, SAT_OUT
   localparam logic [31:0] KEPT_FLAGS = 32'h3F00_0000;
@@ -118,7 +119,7 @@ module badchan_fv
       watched_entry    <= u_badchan.entry_wdata;
       watched_ahead    <= outstanding - COUNT_W'(out_valid);
       watched_released <= in_release;
-      watched_wait     <= '0;
+      watched_wait     <= COUNT_W'(in_release);
     end else if (watching) begin
       if (out_valid) begin
         if (watched_ahead == '0) begin
@@ -131,7 +132,7 @@ module badchan_fv
       if (in_release) begin
         watched_released <= 1'b1;
       end
-      if (watched_released) begin
+      if (watched_released || in_release) begin
         watched_wait <= watched_wait + 1'b1;
       end
     end

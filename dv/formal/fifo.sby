@@ -3,7 +3,7 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL vhc_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv fifo_fv.sv --top fifo_fv

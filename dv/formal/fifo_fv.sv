@@ -73,6 +73,11 @@ module fifo_watch #(
   localparam int unsigned FILL_LATENCY = 3;
   localparam int unsigned LATENCY_W = 3;
   localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned BUBBLE_W = 3;
+
+  // With pop_ready held high, the head refills from the RAM fast enough that a waiting entry sees
+  // at most two cycles without a pop
+  localparam int unsigned MAX_BUBBLES = 2;
 
   logic                 push_ready;
   logic                 pop_valid;
@@ -88,6 +93,11 @@ module fifo_watch #(
   logic [COUNT_W-1:0]   watched_ahead;
   logic                 watched_pop;
   logic [LATENCY_W-1:0] starved_cycles;
+  logic                 ready_since_pick;
+  logic [ BUBBLE_W-1:0] bubbles;
+  logic [  COUNT_W-1:0] ahead_at_pick;
+  logic [  COUNT_W-1:0] watched_age;
+  logic                 ready_always;
   logic                 pop_stalled_q;
   logic [  WIDTH-1:0]   pop_data_q;
 
@@ -145,6 +155,35 @@ module fifo_watch #(
     end
   end
 
+  // Count cycles without a pop while the watched entry waits with pop_ready held high
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_since_pick <= 1'b0;
+      bubbles          <= '0;
+      watched_age      <= '0;
+    end else if (!watching && !watched_left && push_fire && watch_pick) begin
+      ready_since_pick <= 1'b1;
+      bubbles          <= '0;
+      watched_age      <= COUNT_W'(1);
+      ahead_at_pick    <= count - COUNT_W'(pop_fire);
+    end else if (watching) begin
+      ready_since_pick <= ready_since_pick && pop_ready;
+      watched_age      <= watched_age + 1'b1;
+      if (!pop_fire && (bubbles != '1)) begin
+        bubbles <= bubbles + 1'b1;
+      end
+    end
+  end
+
+  // Note whether pop_ready has been high in every cycle since reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_always <= 1'b1;
+    end else if (!pop_ready) begin
+      ready_always <= 1'b0;
+    end
+  end
+
   // Count cycles with entries stored but none offered
   always_ff @(posedge clk) begin
     if (!rst_n || pop_valid || (count == '0)) begin
@@ -190,6 +229,22 @@ module fifo_watch #(
   always_comb begin
     if (rst_n) begin
       assert (starved_cycles <= LATENCY_W'(FILL_LATENCY));
+    end
+  end
+
+  // Watched entry leaves after the entries ahead of it and at most two empty cycles
+  always_comb begin
+    if (rst_n && watching && ready_since_pick) begin
+      assert (bubbles <= BUBBLE_W'(MAX_BUBBLES));
+      assert (watched_age <= ahead_at_pick + COUNT_W'(MAX_BUBBLES + 1));
+      assert (watched_age == COUNT_W'(1) + ahead_at_pick - watched_ahead + COUNT_W'(bubbles));
+    end
+  end
+
+  // Hold no more than the prefetch depth while pop_ready has always been high
+  always_comb begin
+    if (rst_n && ready_always) begin
+      assert (count <= COUNT_W'(PREFETCH_DEPTH));
     end
   end
 
