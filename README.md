@@ -107,13 +107,16 @@ stage later.
   suite as expected failures). The target is met with `TRK_INTERVAL` 1.
 - The drift target holds only with injection noise below about 20 LSB rms. The tests use
   4 LSB, and realistic shot noise would leave about 0.07% even with `TRK_INTERVAL` 1.
-- Four planted faults cannot be caught by any test, because no port shows their effect.
+- Six planted faults cannot be caught by any test, because no port shows their effect.
   M013 (a reciprocal stage register loading while its stage is empty) and M020 (a table
   manager value that only a refused capture could read) are waived with their reasons.
-  M025 and M026 of the flat capture (a reset value hidden by the capture's mode select,
-  and a repeated identical accumulator write) have neither a proof nor a waiver, so the
-  flat capture's share of the mutants does not run in CI. M001 and M012 are marked
-  equivalent, with eqy proofs run by `make mutant-proofs`.
+  M001, M012 and M025 (a reset value of the flat engine's accumulator request, hidden by
+  the capture's mode select) are marked equivalent, with eqy proofs run by
+  `make mutant-proofs`. M026 (a flat sample sent again while the datapath tap is idle,
+  which repeats an identical accumulator write) has neither a proof nor a waiver, so the
+  flat capture's share of the mutants does not run in CI. Its proof would have to follow
+  the repeated write through the accumulator memories, which eqy's partitioned induction
+  does not do.
 - `bash .ci/run` took about 20 minutes on 8 cores, above the ten-minute aim. Most of it
   is the mutant runs, each with its own Verilator build.
 - Layout (`make pnr`), coverage and formal targets do not exist yet, so the netlist
