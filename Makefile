@@ -8,8 +8,12 @@ PYTEST_ARGS ?=
 MUTANT_ARGS ?=
 FORMAL_ARGS ?=
 SYNTH_FLOW_ARGS ?=
+GL_PNR_DIR ?= build/pnr
+GL_STAGE ?= 6_final
+GL_NUM_CONV ?= 16
+GL_ARGS ?=
 
-.PHONY: lint test elab formal mutants mutant-proofs synth clean
+.PHONY: lint test elab formal mutants mutant-proofs synth gl clean
 
 lint:
 	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
@@ -36,6 +40,9 @@ synth:
 	fi
 	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_FLOW_ARGS) || exit 1; done
 
+gl:
+	$(PYTHON) dv/gl/run.py --builds $(BUILDS) --pnr-dir $(GL_PNR_DIR) --stage $(GL_STAGE) --num-conv $(GL_NUM_CONV) $(GL_ARGS)
+
 clean:
-	rm -rf build/sim build/elab build/formal build/mutants build/synth build/venv build/pip-cache
+	rm -rf build/sim build/elab build/formal build/mutants build/synth build/gl build/venv build/pip-cache
 	find dv scripts -name __pycache__ -type d -prune -exec rm -rf {} +

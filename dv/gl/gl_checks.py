@@ -1,0 +1,269 @@
+"""Gate-level checks of the block."""
+
+from __future__ import annotations
+
+import time
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+from model import vhc_model as vm
+from tb.env import CLOCK_NS, RESET_CYCLES, RESET_SYNC_CYCLES, VhcEnv
+from tests.test_stream import extreme_codes, random_tables, set_bits
+
+# Outputs that must be known from the first clock edge in reset
+CONTROL_OUTPUTS = (
+    "s_axis_tready",
+    "m_axis_tvalid",
+    "m_axis_tlast",
+    "m_axis_tuser",
+    "pready",
+    "pslverr",
+    "s_axi_awready",
+    "s_axi_wready",
+    "s_axi_bvalid",
+    "s_axi_bresp",
+    "s_axi_arready",
+    "s_axi_rvalid",
+    "s_axi_rresp",
+    "s_axi_rlast",
+    "irq",
+)
+
+# Control outputs loaded from storage without a reset
+# They stay unknown until first loaded, so their own test is marked as an expected failure.
+UNRESET_OUTPUTS = ("m_axis_tlast", "m_axis_tuser", "s_axi_rresp", "s_axi_rlast")
+RESET_OUTPUTS = tuple(name for name in CONTROL_OUTPUTS if name not in UNRESET_OUTPUTS)
+
+# Outputs held low in reset and for the synchronizer cycles after it
+RESET_LOW_OUTPUTS = (
+    "s_axis_tready",
+    "s_axi_awready",
+    "s_axi_wready",
+    "s_axi_arready",
+    "pready",
+    "m_axis_tvalid",
+    "s_axi_bvalid",
+    "s_axi_rvalid",
+    "irq",
+)
+
+# Payload outputs, reported only because they may be unknown while not valid
+PAYLOAD_OUTPUTS = ("m_axis_tdata", "prdata", "s_axi_bid", "s_axi_rid", "s_axi_rdata")
+
+X_START_CYCLES = 4
+IDLE_CYCLES = 64
+STREAM_VIEWS = 2
+HEARTBEAT_CYCLES = 500
+AXI_PROBE_WORDS = 16
+
+
+async def check_build(env: VhcEnv) -> None:
+    """Stop with a plain message when the netlist was built for another size."""
+    data, _ = await env.apb.read(vm.REG_BUILD)
+    num_sets = data & 0x3
+    num_conv = data >> 16 & 0x3FF
+    env.log.info(f"gl: BUILD reads {num_sets} sets and {num_conv} converters")
+    assert (num_sets, num_conv) == (env.num_sets, env.num_conv), (
+        f"the netlist has {num_sets} sets and NUM_CONV {num_conv}, but the run expects "
+        f"{env.num_sets} sets and NUM_CONV {env.num_conv}"
+    )
+
+
+class OutputWatch:
+    """Samples every output at each falling edge and records the samples that are not known."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.handles = {name: getattr(dut, name) for name in CONTROL_OUTPUTS + PAYLOAD_OUTPUTS}
+        self.phase = "before reset"
+        self.samples = {}
+        self.unknown = {}
+        self.low_errors = []
+        self.expect_low = False
+
+    def start(self) -> None:
+        cocotb.start_soon(self._run())
+
+    def set_phase(self, phase: str, expect_low: bool = False) -> None:
+        self.phase = phase
+        self.expect_low = expect_low
+
+    async def _run(self) -> None:
+        cycle = 0
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            phase = self.phase
+            self.samples[phase] = self.samples.get(phase, 0) + 1
+            for name, handle in self.handles.items():
+                value = handle.value
+                if not value.is_resolvable:
+                    key = (phase, name)
+                    self.unknown[key] = self.unknown.get(key, 0) + 1
+                elif self.expect_low and name in RESET_LOW_OUTPUTS and int(value) != 0:
+                    self.low_errors.append(f"{phase}, cycle {cycle}: {name} is {int(value)}, expected 0")
+            cycle += 1
+
+    def unknown_count(self, phase: str, name: str) -> int:
+        return self.unknown.get((phase, name), 0)
+
+
+def report_phase(log, watch: OutputWatch, phase: str, names, label: str) -> list[str]:
+    """Log the outputs with unknown samples in one phase and return their names."""
+    samples = watch.samples.get(phase, 0)
+    bad = [name for name in names if watch.unknown_count(phase, name)]
+    if not bad:
+        log.info(f"gl: {phase}: all {len(names)} {label} known in {samples} samples")
+        return bad
+    parts = [f"{name} {watch.unknown_count(phase, name)}/{samples}" for name in bad]
+    log.info(f"gl: {phase}: {label} unknown in some samples: {', '.join(parts)}")
+    return bad
+
+
+async def heartbeat(env: VhcEnv, views: int) -> None:
+    """Log the cycle count and the views out at a fixed interval, because gate-level runs are slow."""
+    start = time.monotonic()
+    while True:
+        await ClockCycles(env.dut.clk, HEARTBEAT_CYCLES)
+        env.log.info(
+            f"gl: cycle {env.cycle}, {env.sink.trailers} of {views} views out, "
+            f"{time.monotonic() - start:.0f} s"
+        )
+
+
+# Watch of the reset check, judged again by the known-issue test
+RESET_RESULTS = {}
+RESET_PHASES = ("in reset", "reset synchronizer", "idle after reset", "traffic after reset")
+
+
+@cocotb.test()
+async def reset_from_x(dut):
+    """From unknown state, reset makes the control outputs known, and they stay known under traffic."""
+    log = dut._log
+    env = VhcEnv(dut)
+    watch = OutputWatch(dut)
+
+    # Clock the unknown state with reset high, so the check is seen to start from X
+    dut.rst_n.value = 1
+    dut.clk.value = 0
+    await Timer(1, unit="ns")
+    Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+    watch.start()
+    await ClockCycles(dut.clk, X_START_CYCLES)
+    before = [name for name in CONTROL_OUTPUTS if watch.unknown_count("before reset", name)]
+    log.info(f"gl: {len(before)} control outputs unknown before reset: {', '.join(before) or 'none'}")
+
+    # Assert reset between edges and check from the first rising edge in reset
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    watch.set_phase("in reset", expect_low=True)
+    await ClockCycles(dut.clk, RESET_CYCLES)
+
+    # Release reset just after an edge, as the environment does
+    await Timer(1, unit="ps")
+    dut.rst_n.value = 1
+    watch.set_phase("reset synchronizer", expect_low=True)
+    await ClockCycles(dut.clk, RESET_SYNC_CYCLES)
+    watch.set_phase("idle after reset")
+    await ClockCycles(dut.clk, IDLE_CYCLES)
+
+    # Run register and table port traffic while the watch goes on
+    watch.set_phase("traffic after reset")
+    cocotb.start_soon(env._stream_loop())
+    await check_build(env)
+    await env.read(vm.REG_ID)
+    await env.read(vm.REG_STATUS)
+    await env.write(vm.REG_IRQ_ENABLE, 0xFFFFFFFF)
+    words = env.rng.integers(0, 1 << 24, AXI_PROBE_WORDS)
+    address = vm.table_address(vm.REGION_DARK, 0, env.shadow(vm.dark_table(0)), 0)
+    await env.axi_write(address, words.tolist())
+    beats = await env.axi_read(address, AXI_PROBE_WORDS)
+    await env.read(vm.REG_IRQ_STATUS)
+    await ClockCycles(dut.clk, 4)
+    log.info(f"gl: wrote and read back {len(beats)} dark table words, irq {dut.irq.value}")
+    errors = env.scoreboard.errors
+    assert not errors, f"{len(errors)} errors in the traffic, first: {errors[0]}"
+
+    # Judge the outputs with a reset, keep the others for the known-issue test
+    failures = []
+    for phase in RESET_PHASES:
+        bad = report_phase(log, watch, phase, RESET_OUTPUTS, "outputs with a reset")
+        failures += [f"{name} unknown {phase}" for name in bad]
+        RESET_RESULTS[phase] = report_phase(log, watch, phase, UNRESET_OUTPUTS, "outputs without a reset")
+        report_phase(log, watch, phase, PAYLOAD_OUTPUTS, "payload outputs")
+    for problem in watch.low_errors[:10]:
+        log.info(f"gl: {problem}")
+    failures += watch.low_errors
+    assert not failures, f"{len(failures)} output problems, first: {failures[0]}"
+    log.info(
+        f"gl: {len(RESET_OUTPUTS)} control outputs known from the first edge in reset, "
+        "and low where reset holds them low"
+    )
+
+
+@cocotb.test(expect_fail=True)
+async def reset_from_x_unreset_outputs(dut):
+    """The outputs without a reset are known from the first edge in reset.
+
+    This fails until the RTL resets them. The AXI4-Stream output register (vhc_egress) has no
+    reset, and the AXI read channel comes straight from the flop storage of the read FIFO
+    (vhc_table_axi, vhc_fifo), which has none either.
+    """
+    if not RESET_RESULTS:
+        raise RuntimeError("reset_from_x did not record its watch")
+    unknown = sorted({name for names in RESET_RESULTS.values() for name in names})
+    dut._log.info(f"gl: control outputs unknown after reset: {', '.join(unknown) or 'none'}")
+    assert not unknown, f"{', '.join(unknown)} unknown after reset"
+
+
+@cocotb.test()
+async def stream_tables(dut):
+    """Tables uploaded over AXI, committed and swapped in, then views checked beat by beat."""
+    wall = time.monotonic()
+    env = VhcEnv(dut)
+    await env.start()
+    watch = OutputWatch(dut)
+    watch.set_phase("stream test")
+    watch.start()
+    cocotb.start_soon(heartbeat(env, STREAM_VIEWS))
+    log = env.log
+    log.info(f"gl: {env.build.upper()} with {env.num_conv} converters, seed {env.seed}")
+    await check_build(env)
+
+    # Upload with the clamp open, so that gains of 0 and the maximum are stored as good
+    await env.write(vm.REG_GAIN_MIN, 0)
+    for set_index in range(env.num_sets):
+        log.info(f"gl: uploading dark, flat and slice tables of set {set_index} (cycle {env.cycle})")
+        await env.load_set(set_index, **random_tables(env, set_index))
+    log.info(f"gl: marking the tables complete and swapping them in (cycle {env.cycle})")
+    await env.commit(set_bits(env))
+    valid = await env.read(vm.REG_TABLE_VALID)
+    assert valid & set_bits(env) == set_bits(env), f"TABLE_VALID {valid:#x} after the commit"
+    await env.enable()
+
+    # Stream views and compare every output beat with the model
+    log.info(f"gl: streaming {STREAM_VIEWS} views (cycle {env.cycle})")
+    for _ in range(STREAM_VIEWS):
+        env.send(env.next_view(extreme_codes(env)))
+    await env.finish()
+
+    stats = env.scoreboard.float_stats
+    wall = time.monotonic() - wall
+    log.info(
+        f"gl: {env.scoreboard.views_checked} views and {env.scoreboard.samples_checked} samples checked, "
+        f"{env.scoreboard.sample_mismatches} differ from the model, worst {stats.worst:.4f} LSB from float64 over "
+        f"{stats.samples} samples, {stats.beyond} beyond 1 LSB, {env.cycle} cycles in {wall:.0f} s"
+    )
+    assert env.scoreboard.views_checked == STREAM_VIEWS, "not every view was checked"
+    checked = env.scoreboard.samples_checked
+    assert checked == STREAM_VIEWS * env.num_chan, f"{checked} samples compared, {STREAM_VIEWS * env.num_chan} sent"
+    assert env.scoreboard.sample_mismatches == 0, "output samples differ from the model"
+    assert stats.beyond == 0, "correction accuracy target missed"
+
+    # Judge the control outputs over the whole test
+    report_phase(log, watch, "stream test", UNRESET_OUTPUTS, "outputs without a reset")
+    unknown = report_phase(log, watch, "stream test", RESET_OUTPUTS, "outputs with a reset")
+    assert not unknown, f"{', '.join(unknown)} unknown during the stream test"
