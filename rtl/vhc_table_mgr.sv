@@ -109,6 +109,7 @@ module vhc_table_mgr
   logic         [     NUM_SETS-1:0][              1:0] slice_complete;
   logic         [     NUM_SETS-1:0][              1:0] slice_written;
   logic         [     NUM_SETS-1:0]                    slice_valid;
+  logic         [     NUM_SETS-1:0]                    slice_shadow_complete;
   logic                                                slice_shadow;
   logic                                                slice_mark;
   logic                                                tracker_write;
@@ -149,6 +150,7 @@ module vhc_table_mgr
   logic         [  CHAN_TABLES-1:0][         GAIN_W:0] chan_axi_rdata;
   slice_word_t  [     NUM_SETS-1:0]                    slice_axi_rdata;
   tbl_vec_t                                            engine_read_valid;
+  tbl_vec_t                                            engine_read_go;
   tbl_vec_t                                            engine_read_ready;
   tbl_vec_t                                            engine_write_valid;
   tbl_vec_t                                            axi_bank_valid;
@@ -164,6 +166,11 @@ module vhc_table_mgr
   logic                                                axi_table_clear_set;
   logic                                                axi_table_error;
   logic                                                axi_table_gain_bad;
+
+  // Turns of AXI and engine reads of an active bank
+  tbl_vec_t                                            axi_active_read;
+  tbl_vec_t                                            axi_turn;
+  tbl_vec_t                                            axi_first;
 
   // Engine read pipelines
   logic                                                prior_grant;
@@ -274,6 +281,7 @@ module vhc_table_mgr
   end
 
   // Keep slice complete and written bits per set, so a half never written reads as identity
+  // A walk's writes clear the shadow's complete bits, so a walk cut short leaves it incomplete.
   assign slice_shadow = !active_bank[TBL_BIT_SLICE];
   assign slice_mark = complete_accept[TBL_BIT_SLICE];
   assign tracker_write = engine_write_valid[TBL_BIT_SLICE] && !swap_take[TBL_BIT_SLICE];
@@ -299,7 +307,7 @@ module vhc_table_mgr
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slice_complete[set][bank] <= 1'b0;
-        end else if (axi_written) begin
+        end else if (axi_written || (shadow && tracker_write)) begin
           slice_complete[set][bank] <= 1'b0;
         end else if (shadow && ((slice_mark && slice_written[set][bank]) || tracker_done)) begin
           slice_complete[set][bank] <= 1'b1;
@@ -308,16 +316,17 @@ module vhc_table_mgr
     end
 
     assign slice_valid[set] = slice_complete[set][active_bank[TBL_BIT_SLICE]];
+    assign slice_shadow_complete[set] = slice_complete[set][slice_shadow];
   end
 
-  // Report the slice table of set 0 in the table vectors
+  // Report the slice valid bit of set 0, and the slice shadow as complete only for every set
   for (genvar index = 0; index < TBL_BIT_SLICE; index++) begin : g_status
     assign table_valid[index] = bank_complete[active_bank[index]][index];
     assign shadow_complete[index] = bank_complete[!active_bank[index]][index];
   end
 
   assign table_valid[TBL_BIT_SLICE] = slice_valid[0];
-  assign shadow_complete[TBL_BIT_SLICE] = slice_complete[0][slice_shadow];
+  assign shadow_complete[TBL_BIT_SLICE] = &slice_shadow_complete;
 
   assign table_ctrl_active = active_bank;
   assign table_ctrl_valid = table_valid;
@@ -423,8 +432,30 @@ module vhc_table_mgr
     engine_write_valid = engine_write_valid & TABLES_PRESENT;
   end
 
-  assign table_capture_prior_ready = engine_read_ready[{1'b0, capture_set, 1'b0}];
-  assign table_tracker_rd_ready = engine_read_ready[TBL_BIT_SLICE];
+  // Alternate the free cycles of an active bank between an engine read and an AXI read
+  // An engine reads in every free cycle while it walks or passes, so without turns an AXI read
+  // of that bank would wait for the whole walk or pass.
+  always_comb begin
+    for (int index = 0; index < TBL_BITS; index++) begin
+      axi_active_read[index] = axi_bank_valid[index] && !axi_bank_write &&
+          (axi_bank_select == active_bank[index]);
+    end
+  end
+
+  assign axi_first = axi_turn & axi_active_read;
+  assign engine_read_go = engine_read_valid & ~axi_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_turn <= '0;
+    end else begin
+      axi_turn <= axi_turn ^ (engine_read_valid & axi_active_read & ~datapath_read_s1);
+    end
+  end
+
+  assign table_capture_prior_ready = engine_read_ready[{1'b0, capture_set, 1'b0}] &&
+      !axi_first[{1'b0, capture_set, 1'b0}];
+  assign table_tracker_rd_ready = engine_read_ready[TBL_BIT_SLICE] && !axi_first[TBL_BIT_SLICE];
 
   // Channel tables of each set
   for (genvar set = 0; set < NUM_SETS; set++) begin : g_set
@@ -438,7 +469,7 @@ module vhc_table_mgr
         .swap_take         (swap_take[2*set]),
         .datapath_read     (datapath_read_s1[2*set]),
         .datapath_addr     (chan_addr_s1),
-        .engine_read_valid (engine_read_valid[2*set]),
+        .engine_read_valid (engine_read_go[2*set]),
         .engine_read_addr  (capture_table_prior_chan[CHAN_ADDR_W-1:0]),
         .engine_read_ready (engine_read_ready[2*set]),
         .active_rdata      (dark_rdata[set]),
@@ -501,7 +532,7 @@ module vhc_table_mgr
       .swap_take         (swap_take[TBL_BIT_SLICE]),
       .datapath_read     (datapath_read_s1[TBL_BIT_SLICE]),
       .datapath_addr     (conv_addr_s1),
-      .engine_read_valid (engine_read_valid[TBL_BIT_SLICE]),
+      .engine_read_valid (engine_read_go[TBL_BIT_SLICE]),
       .engine_read_addr  (tracker_table_rd_conv[CONV_ADDR_W-1:0]),
       .engine_read_ready (engine_read_ready[TBL_BIT_SLICE]),
       .active_rdata      (slice_rdata),

@@ -85,5 +85,11 @@ bind vhc_table_axi vhc_table_axi_chk u_vhc_table_axi_chk (
     .s_axi_rvalid  (s_axi_rvalid),
     .s_axi_rready  (s_axi_rready),
     .axi_bank_valid(axi_bank_valid),
-    .axi_bank_write(axi_bank_write)
+    .axi_bank_write(axi_bank_write),
+    .read_issue    (read_issue),
+    .target_active (target_active),
+    .s_axis_tvalid (vhc_top.s_axis_tvalid),
+    .s_axis_tready (vhc_top.s_axis_tready),
+    .m_axis_tvalid (vhc_top.m_axis_tvalid),
+    .m_axis_tready (vhc_top.m_axis_tready)
 );

@@ -26,7 +26,15 @@ module vhc_table_axi_chk
     input logic                      s_axi_rvalid,
     input logic                      s_axi_rready,
     input tbl_vec_t                  axi_bank_valid,
-    input logic                      axi_bank_write
+    input logic                      axi_bank_write,
+    input logic                      read_issue,
+    input logic                      target_active,
+
+    // Stream handshakes at the block's ports, for the assumptions of the read wait bound
+    input logic s_axis_tvalid,
+    input logic s_axis_tready,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready
 );
 
   // The slave holds at most one burst in service and one waiting per channel
@@ -56,6 +64,28 @@ module vhc_table_axi_chk
   logic   [BEATS_W-1:0] read_beats;
   burst_t               write_head;
   burst_t               read_head;
+
+  // Link burst limit, at most 185 + 0.82 W beats in any W cycles, scaled by 50 to integers
+  localparam int unsigned LINK_SCALE = 50;
+  localparam int unsigned LINK_RATE = 41;
+  localparam int unsigned LINK_BURST = 9250;
+  localparam int unsigned LINK_W = 15;
+
+  // Longest wait from the AR handshake to rvalid of a first beat of an active bank
+  localparam int unsigned WAIT_READY_MAX = 1047;
+  localparam int unsigned WAIT_STALL_MAX = 2498;
+  localparam int unsigned WAIT_W = 16;
+
+  logic [LINK_W-1:0] link_excess;
+  logic [  LINK_W:0] link_excess_next;
+  logic              link_over;
+  logic              output_stalled;
+  logic              wait_start;
+  logic              wait_open;
+  logic              wait_issued;
+  logic              wait_shadow;
+  logic              wait_counts;
+  logic [WAIT_W-1:0] wait_cycles;
 
   // Arm after the first reset
   initial reset_armed = 1'b0;
@@ -125,6 +155,61 @@ module vhc_table_axi_chk
       read_count <= read_count + 2'(ar_fire) - 2'(r_fire && s_axi_rlast);
     end
   end
+
+  // Track the link limit as the largest excess of beats over 0.82 per cycle in a window ending now
+  // The excess is kept in fiftieths, so a beat adds 50 and every cycle takes 41.
+  assign link_excess_next = (LINK_W + 1)'(link_excess) +
+      (LINK_W + 1)'((s_axis_tvalid && s_axis_tready) ? LINK_SCALE : 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_excess <= '0;
+      link_over   <= 1'b0;
+    end else if (!link_over) begin
+      link_excess <= (link_excess_next > (LINK_W + 1)'(LINK_RATE)) ?
+          LINK_W'(link_excess_next - (LINK_W + 1)'(LINK_RATE)) : '0;
+      link_over <= link_excess_next > (LINK_W + 1)'(LINK_BURST + LINK_RATE);
+    end
+  end
+
+  // Note any output beat that has waited for ready since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_stalled <= 1'b0;
+    end else if (m_axis_tvalid && !m_axis_tready) begin
+      output_stalled <= 1'b1;
+    end
+  end
+
+  // Time a read accepted while no other burst is in service or waiting
+  assign wait_start = ar_fire && !aw_fire && (read_count == '0) && (write_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_open   <= 1'b0;
+      wait_issued <= 1'b0;
+      wait_shadow <= 1'b0;
+      wait_cycles <= '0;
+    end else if (wait_start) begin
+      wait_open   <= 1'b1;
+      wait_issued <= 1'b0;
+      wait_shadow <= 1'b0;
+      wait_cycles <= WAIT_W'(1);
+    end else if (wait_open) begin
+      wait_open <= !s_axi_rvalid;
+      if (wait_cycles != '1) begin
+        wait_cycles <= wait_cycles + 1'b1;
+      end
+      if (read_issue && !wait_issued) begin
+        wait_issued <= 1'b1;
+        wait_shadow <= (axi_bank_valid != '0) && !target_active;
+      end
+    end
+  end
+
+  // Leave out a first beat of a shadow bank, which waits for the owner's writes instead
+  assign wait_counts = wait_open &&
+      !(wait_issued ? wait_shadow : ((axi_bank_valid != '0) && !target_active));
 
   // Nothing accepted or offered in reset
   quiet_in_reset :
@@ -207,6 +292,16 @@ module vhc_table_axi_chk
   // One memory access per cycle
   one_access :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(axi_bank_valid));
+
+  // An active bank read waits for the datapath and at most one engine read, so its wait follows
+  // from the link limit, and with an output that never stalled from the input alone
+  read_wait_output_ready :
+  assert property (@(posedge clk) disable iff (checks_off)
+      wait_counts && !link_over && !output_stalled |-> wait_cycles <= WAIT_W'(WAIT_READY_MAX));
+
+  read_wait_any_output :
+  assert property (@(posedge clk) disable iff (checks_off)
+      wait_counts && !link_over |-> wait_cycles <= WAIT_W'(WAIT_STALL_MAX));
 
   write_access_known :
   assert property (@(posedge clk) disable iff (checks_off) |axi_bank_valid |-> !$isunknown(
