@@ -54,7 +54,7 @@ module vhc_capture_ctrl
 
   localparam int unsigned AHEAD_W = 9;
   localparam int unsigned WINDOW_W = 2;
-  localparam logic [WINDOW_W-1:0] ARM_WINDOW = 2'd2;
+  localparam logic [WINDOW_W-1:0] ARM_WINDOW = 2'd3;
   localparam logic [FRAMES_W-1:0] FRAMES_MIN = 11'd64;
   localparam logic [FRAMES_W-1:0] FRAMES_MAX = 11'd1024;
   localparam logic [1:0] MODE_UNUSED = 2'd3;
@@ -100,6 +100,8 @@ module vhc_capture_ctrl
   logic        [ AHEAD_W-1:0] views_ahead_next;
   logic        [ AHEAD_W-1:0] views_skip;
   logic        [WINDOW_W-1:0] arm_window;
+  logic                       split_q;
+  logic                       window_skip;
   logic                       skip_take;
   logic                       set_match;
   logic                       frame_start;
@@ -260,9 +262,22 @@ module vhc_capture_ctrl
   end
 
   // Skip the views opened before the arm
-  // A header reaches the framing events three cycles after s_axis accepts it, so views that open
-  // in the first two cycles after the arm are skipped too. The cut then falls on the arm cycle.
+  // A header reaches the framing events three cycles after s_axis accepts it, and four when it
+  // closes an open view, right after the view's NO_TRAILER event. Views that open in the first
+  // two cycles after the arm are skipped, and in the third only one whose header closed a view.
+  // The cut then falls on the arm cycle for both kinds of header.
   assign skip_take = state == CAP_ARMED && tap_header && views_skip != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_q <= 1'b0;
+    end else begin
+      split_q <= ingest_capture_events.no_trailer;
+    end
+  end
+
+  assign window_skip = view_forwarded && (arm_window > WINDOW_W'(1) ||
+      (arm_window == WINDOW_W'(1) && split_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +287,7 @@ module vhc_capture_ctrl
       views_skip <= views_ahead_next;
       arm_window <= ARM_WINDOW;
     end else begin
-      views_skip <= views_skip + AHEAD_W'(arm_window != '0 && view_forwarded) - AHEAD_W'(skip_take);
+      views_skip <= views_skip + AHEAD_W'(window_skip) - AHEAD_W'(skip_take);
       if (arm_window != '0) begin
         arm_window <= arm_window - 1'b1;
       end

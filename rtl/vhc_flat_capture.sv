@@ -60,6 +60,7 @@ module vhc_flat_capture
   localparam int unsigned LOW_LAST = 15;
 
   localparam logic [SCALED_W:0] POINT_HALF = (SCALED_W + 1)'(1) << (SCALED_FRAC - 1);
+  localparam logic signed [ACC_SUM_W-1:0] SUM_MAX = {1'b0, {(ACC_SUM_W - 1) {1'b1}}};
 
   // Side band through the reciprocal
   typedef struct packed {
@@ -190,10 +191,11 @@ module vhc_flat_capture
     end
   end
 
+  // Mark a sum at the upper limit like a flagged sample, because it may have saturated
   always_ff @(posedge clk) begin
     if (accum_flat_pass_valid) begin
       low_s5    <= low_s4;
-      sticky_s5 <= accum_flat_pass_sticky;
+      sticky_s5 <= accum_flat_pass_sticky || (accum_flat_pass_sum == SUM_MAX);
       chan_s5   <= accum_flat_pass_chan;
       sum_s5    <= accum_flat_pass_sum;
     end
