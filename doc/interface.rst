@@ -524,7 +524,8 @@ cycles) and from the samples already queued when the wait starts.
    * - Case
      - Bound on S
      - AR handshake to ``s_axi_rvalid``
-   * - ``m_axis_tready`` high in every cycle since reset, input within the link burst limit
+   * - No output beat has waited for ``m_axis_tready`` since reset, input within the link
+       burst limit
      - S - 2 <= 185 + 0.82 (S + 1), so S <= 1,043
      - at most 1,047 cycles
    * - Any ``m_axis_tready`` pattern, input within the link burst limit
@@ -632,9 +633,9 @@ included.
 The capture judges a frame (accepts or discards it) 21 cycles after its trailer is
 accepted on ``s_axis``. For a view closed by the next header (NO_TRAILER), the cycle in
 which that header is accepted takes the place of the trailer's. This latency holds while
-the datapath takes every beat as it arrives, which is the case when ``m_axis_tready`` has
-been high in every cycle since reset. Under output backpressure the judgement comes later
-by the time the view's beats wait in the input FIFO.
+the datapath takes every beat as it arrives, which is the case when no output beat has
+waited for ``m_axis_tready`` since reset. Under output backpressure the judgement can come
+later by the time the view's beats wait in the input FIFO.
 
 After N accepted frames the capture runs its pass over every channel, writes the shadow
 table, marks it complete and ends with STATE done and RESULT ok (CAP_DONE). The capture
