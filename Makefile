@@ -13,13 +13,16 @@ GL_STAGE ?= 6_final
 GL_NUM_CONV ?= 16
 GL_ARGS ?=
 
-.PHONY: lint test elab formal mutants mutant-proofs synth gl clean
+.PHONY: lint test coverage elab formal mutants mutant-proofs synth gl clean
 
 lint:
 	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
 
 test:
 	$(PYTHON) -m pytest -v -p no:cacheprovider -n $(TEST_JOBS) $(PYTEST_ARGS) dv
+
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 elab:
 	VHC_BUILDS="$(BUILDS)" VHC_ELAB_NUM_CONV="$(ELAB_NUM_CONV)" scripts/elab.sh

@@ -14,11 +14,17 @@ rtl/chk/vhc_table_axi_chk.sv
 rtl/chk/vhc_table_bank_chk.sv
 rtl/chk/vhc_table_mgr_chk.sv
 rtl/chk/vhc_tracker_chk.sv
+rtl/chk/vhc_cover_badchan.sv
+rtl/chk/vhc_cover_capture.sv
+rtl/chk/vhc_cover_ctrl.sv
+rtl/chk/vhc_cover_flat.sv
+rtl/chk/vhc_cover_tables.sv
 rtl/chk/vhc_bind_accum.sv
 rtl/chk/vhc_bind_badchan.sv
 rtl/chk/vhc_bind_capture.sv
 rtl/chk/vhc_bind_common.sv
 rtl/chk/vhc_bind_correct.sv
+rtl/chk/vhc_bind_cover.sv
 rtl/chk/vhc_bind_ctrl.sv
 rtl/chk/vhc_bind_egress.sv
 rtl/chk/vhc_bind_ingest.sv

@@ -34,6 +34,16 @@ def rtl_dir() -> Path:
     return Path(os.environ.get("VHC_RTL_DIR", DEFAULT_RTL_DIR)).resolve()
 
 
+def coverage_enabled() -> bool:
+    """Line, branch and cover-point counting, on for the shipped RTL unless VHC_COVERAGE is 0.
+
+    A mutated copy (VHC_RTL_DIR) always builds without it, so mutant runs do not pay for it.
+    """
+    if rtl_dir() != DEFAULT_RTL_DIR.resolve():
+        return False
+    return os.environ.get("VHC_COVERAGE", "1") != "0"
+
+
 def sim_root() -> Path:
     """Folder that holds one build folder per configuration."""
     if "VHC_SIM_DIR" in os.environ:
@@ -135,6 +145,12 @@ class SimConfig:
         args = ["--x-assign", "unique", "--x-initial", "unique", "--no-timing"]
         if self.checkers:
             args.append("--assert")
+
+        # Count lines, branches and cover points
+        # The counters in an always_comb block keep Verilator from splitting it, so the table
+        # bank's arbitration shows as a loop (UNOPTFLAT). Yosys checks for real loops in elab.
+        if coverage_enabled():
+            args += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
         return args
 
 
