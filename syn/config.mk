@@ -55,3 +55,8 @@ export NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
+
+# Allow hold repair the buffers that zero minimum port delays need
+export VHC_MAX_BUFFER_PERCENT ?= 100
+export PRE_CTS_TCL = $(VHC_ROOT)/syn/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/repair_hold.tcl

@@ -38,7 +38,7 @@ echo "run_synth: ${flow[*]} run RUN_SCRIPT=$root/syn/timing.tcl"
 VHC_SYNTH_REPORT=$report "${flow[@]}" run RUN_SCRIPT="$root/syn/timing.tcl"
 
 # Check the report
-for section in Cells Macros "Area (um^2)" "Setup at WC" "Worst paths at WC"; do
+for section in Cells Macros "Area (um^2)" "Setup at WC" "Hold at BC" "Worst paths at WC"; do
   if ! grep -qxF "$section" "$report"; then
     echo "run_synth: section '$section' missing from $report" >&2
     exit 1

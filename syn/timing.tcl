@@ -65,6 +65,13 @@ proc logic_depth { path_end } {
   return $depth
 }
 
+# Collect hold figures at the fast corner
+set hold_scene_name BC
+set hold_scene [sta::find_scene $hold_scene_name]
+set hold_wns [sta::time_sta_ui [sta::worst_slack_scene $hold_scene min]]
+set hold_tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $hold_scene min]]
+set hold_violations [sta::endpoint_violation_count min]
+
 # Write report
 set clock [get_clocks clk]
 set period [get_property $clock period]
@@ -100,6 +107,11 @@ puts $out [format "  %-24s %10.1f ps" "worst slack" $wns]
 puts $out [format "  %-24s %10.1f ps" "total negative slack" $tns]
 puts $out [format "  %-24s %10d" "failing endpoints" $violations]
 puts $out [format "  %-24s %10s" "result" [expr { $wns < 0.0 ? "FAIL" : "PASS" }]]
+puts $out ""
+puts $out "Hold at $hold_scene_name"
+puts $out [format "  %-24s %10.1f ps" "worst slack" $hold_wns]
+puts $out [format "  %-24s %10.1f ps" "total negative slack" $hold_tns]
+puts $out [format "  %-24s %10d" "failing endpoints" $hold_violations]
 puts $out ""
 puts $out "Worst paths at $scene_name"
 puts $out [format "  %10s %6s  %-s" "slack (ps)" "depth" "start -> end"]
