@@ -131,3 +131,101 @@ class AxiReadMonitor:
 
     def stop(self) -> None:
         self.task.cancel()
+
+
+class AcceptedLimitSource:
+    """Drives s_axis itself, offering a beat only while the accepted beats keep the link limit.
+
+    A schedule fixed in advance bunches its beats after backpressure and can then break
+    the limit, so this source decides each offer from the beats accepted so far. In paced
+    mode it also keeps to a mean rate, and in greedy mode it offers whenever the limit
+    allows. The env's own source must have nothing queued while this one runs.
+    """
+
+    def __init__(self, env, burst: float = 185.0, rate: float = 0.82):
+        self.env = env
+        self.dut = env.dut
+        self.limit_burst_100 = int(round(100 * burst))
+        self.limit_rate_100 = int(round(100 * rate))
+        self.data = []
+        self.user = []
+        self.last = []
+        self.position = 0
+        self.accept_cycles = []
+        self.ready_low_cycles = []
+        self.pace = None
+        self.credit = 0.0
+        self.level = None
+        self.task = None
+
+    def send(self, beats) -> list:
+        """Queue beats and give them to the model and the scoreboard, as the env's send does."""
+        env = self.env
+        views = env.model.ingest(beats)
+        env.scoreboard.expect(views)
+        env.out_order.extend(view.index for view in views if not view.dropped)
+        self.data.extend(int(word) for word in beats.data)
+        self.user.extend(int(bit) for bit in beats.user)
+        self.last.extend(int(bit) for bit in beats.last)
+        return views
+
+    @property
+    def pending(self) -> int:
+        return len(self.data) - self.position
+
+    def paced(self, rate: float) -> None:
+        self.pace = rate
+        self.credit = 0.0
+
+    def greedy(self) -> None:
+        self.pace = None
+
+    def start(self) -> None:
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self) -> None:
+        self.task.cancel()
+        self.dut.s_axis_tvalid.value = 0
+
+    async def _run(self) -> None:
+        dut = self.dut
+        valid = 0
+
+        # Count cycles here, since the env's count may step before or after this coroutine wakes
+        cycle = await cycle_now(self.env)
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+
+            # Handshake of the cycle that just ended
+            ready = _high(dut.s_axis_tready)
+            if valid and ready:
+                self.accept_cycles.append(cycle - 1)
+                self.position += 1
+            if not ready:
+                self.ready_low_cycles.append(cycle - 1)
+            delivered = len(self.accept_cycles)
+
+            # Lowest 100 A(s) - 82 s over the past, the same bookkeeping as the link model
+            previous = 100 * delivered - self.limit_rate_100 * (cycle - 1)
+            if self.level is None or previous < self.level:
+                self.level = previous
+            if self.pace is not None:
+                self.credit = min(self.credit + self.pace, 1.0)
+
+            # A beat already offered stays offered until it is taken
+            if valid and not ready:
+                continue
+            allowed = 100 * (delivered + 1) - self.limit_rate_100 * cycle <= self.limit_burst_100 + self.level
+            wanted = self.pace is None or self.credit >= 1.0
+            if self.position < len(self.data) and allowed and wanted:
+                dut.s_axis_tdata.value = self.data[self.position]
+                dut.s_axis_tuser.value = self.user[self.position]
+                dut.s_axis_tlast.value = self.last[self.position]
+                dut.s_axis_tvalid.value = 1
+                valid = 1
+                if self.pace is not None:
+                    self.credit -= 1.0
+            elif valid:
+                dut.s_axis_tvalid.value = 0
+                valid = 0

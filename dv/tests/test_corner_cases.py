@@ -13,7 +13,8 @@ from tb.axi import RESP_OKAY
 from tb.axis import LinkModel, window_excess
 from tb.env import VhcEnv
 from tb.runner import SimConfig, run_test
-from tb.timing import AxiReadMonitor, ApbMonitor, apb_write_completing_in, cycle_now
+from tb.timing import AcceptedLimitSource, ApbMonitor, AxiReadMonitor, apb_write_completing_in, cycle_now, until_cycle
+from test_capture import CaptureBench
 from test_tracker import NO_TRACK, TRACK, drift_steps, load_channel_tables, new_scene, read_count
 
 MODULE = Path(__file__).stem
@@ -380,8 +381,6 @@ class LimitScene:
 @cocotb.test()
 async def flat_sum_limit(dut):
     """Flat sums of 1,024 extreme frames saturate at 2^31 - 1 (bad, sticky) and -2^31 (low); 1,022 stay exact."""
-    from test_capture import CaptureBench
-
     env = await started(dut)
     bench = CaptureBench(env)
     set_index = env.num_sets - 1
@@ -465,8 +464,6 @@ class TimingBench:
     """
 
     def __init__(self, env: VhcEnv):
-        from test_capture import CaptureBench
-
         self.env = env
         self.bench = CaptureBench(env)
         self.capture = self.bench.capture
@@ -726,6 +723,22 @@ class ActiveReader:
             self.reads += 1
 
 
+async def load_active_tables(env: VhcEnv) -> None:
+    """Valid tables in every active bank, so the datapath reads real entries."""
+    bits = 1 << vm.TBL_SLICE
+    entries = vm.NUM_SLICES * env.num_conv
+    for set_index in range(env.num_sets):
+        await env.load_set(
+            set_index,
+            offset=env.rng.integers(0, 16 * 3000, env.num_chan),
+            gain=env.rng.integers(int(0.9 * vm.IDENTITY_GAIN), int(1.1 * vm.IDENTITY_GAIN), env.num_chan),
+            slice_offset=env.rng.integers(-200, 200, entries),
+            slice_gain=env.rng.integers(int(0.95 * vm.IDENTITY_SLICE_GAIN), int(1.05 * vm.IDENTITY_SLICE_GAIN), entries),
+        )
+        bits |= 1 << vm.dark_table(set_index) | 1 << vm.flat_table(set_index)
+    await env.commit(bits)
+
+
 async def measured_waits(env: VhcEnv, monitor: AxiReadMonitor, label: str, views: int, hold: int = 0) -> list[int]:
     """Reads under views sent at the link limit, the output first held low for hold cycles; returns every wait."""
     first_burst = len(monitor.bursts)
@@ -772,19 +785,7 @@ async def active_read_wait(dut):
     env.log.info(f"corner: {env.build.upper()} with {env.num_conv} converters, seed {env.seed}")
     monitor = AxiReadMonitor(env)
 
-    # Valid tables in every active bank, so the datapath reads real entries
-    bits = 1 << vm.TBL_SLICE
-    entries = vm.NUM_SLICES * env.num_conv
-    for set_index in range(env.num_sets):
-        await env.load_set(
-            set_index,
-            offset=env.rng.integers(0, 16 * 3000, env.num_chan),
-            gain=env.rng.integers(int(0.9 * vm.IDENTITY_GAIN), int(1.1 * vm.IDENTITY_GAIN), env.num_chan),
-            slice_offset=env.rng.integers(-200, 200, entries),
-            slice_gain=env.rng.integers(int(0.95 * vm.IDENTITY_SLICE_GAIN), int(1.05 * vm.IDENTITY_SLICE_GAIN), entries),
-        )
-        bits |= 1 << vm.dark_table(set_index) | 1 << vm.flat_table(set_index)
-    await env.commit(bits)
+    await load_active_tables(env)
     await env.enable()
 
     # Reads with nothing streaming take the stated minimum
@@ -814,6 +815,75 @@ async def active_read_wait(dut):
     )
     check(env, worst_ready <= READ_WAIT_OUTPUT_READY, f"read waited {worst_ready} cycles with the output always ready, bound {READ_WAIT_OUTPUT_READY}")
     check(env, worst_stalled <= READ_WAIT_ANY_OUTPUT, f"read waited {worst_stalled} cycles with output stalls, bound {READ_WAIT_ANY_OUTPUT}")
+    monitor.stop()
+    await env.finish()
+
+
+QUEUE_HOLD = 3000
+QUEUE_PACE = 0.8
+
+
+@cocotb.test()
+async def active_read_wait_queued(dut):
+    """Active-bank reads when a full queue meets a full-rate burst: worst wait within the bound for any output pattern.
+
+    The output is held while the input arrives at 0.8 beats per cycle, until the block's
+    queues are full and input ready stays low long enough for the link's allowance to
+    refill. Then the output is released for good and the input runs as fast as the limit
+    on accepted beats allows, so the datapath reads without a break while the queue and
+    the burst last. Reads run back to back throughout.
+    """
+    env = VhcEnv(dut)
+    await env.start()
+    env.log.info(f"corner: {env.build.upper()} with {env.num_conv} converters, seed {env.seed}")
+    monitor = AxiReadMonitor(env)
+    await load_active_tables(env)
+    await env.enable()
+
+    # Queue filling behind a held output
+    driver = AcceptedLimitSource(env)
+    for _ in range(WAIT_VIEWS):
+        driver.send(env.next_view())
+    release = await cycle_now(env) + QUEUE_HOLD
+    env.sink.hold(release)
+    env.sink.set_low(0.0)
+    driver.paced(QUEUE_PACE)
+    driver.start()
+    first_burst = len(monitor.bursts)
+    reader = ActiveReader(env)
+    reader.start()
+    await until_cycle(env, release)
+    queued = len(driver.accept_cycles)
+    low = driver.ready_low_cycles
+    low_run = 0
+    while low_run < len(low) and low[-1 - low_run] == low[-1] - low_run:
+        low_run += 1
+    if low and low[-1] < release - 4:
+        low_run = 0
+    env.log.info(f"corner: {queued} beats taken while the output was held, input ready low for the last {low_run} cycles of the hold")
+    check(env, low_run * 0.82 > LINK_BURST, f"input ready low for only {low_run} cycles before the release, too short to refill the link allowance")
+
+    # Full-rate burst into the full queue
+    driver.greedy()
+    while driver.pending or env.sink.trailers < env.views_expected():
+        await ClockCycles(dut.clk, 64)
+    await reader.stop()
+    driver.stop()
+    await env.wait_idle()
+    bursts = monitor.bursts[first_burst:]
+    waits = [burst.wait_after_accept for burst in bursts]
+    check(env, None not in waits, "a read burst never showed RVALID")
+    waits = [wait for wait in waits if wait is not None] or [0]
+    excess = window_excess(driver.accept_cycles)
+    worst = max(waits)
+    env.log.info(
+        f"corner: TARGET read wait with a full queue: worst {worst} cycles from AR handshake to RVALID over {len(waits)} reads "
+        f"(bound {READ_WAIT_ANY_OUTPUT}); accepted input {len(driver.accept_cycles)} beats with largest "
+        f"window excess {excess:.1f} (limit {LINK_BURST:.0f})"
+    )
+    check(env, excess <= LINK_BURST + 1e-9, f"the accepted input broke the burst limit ({excess:.1f})")
+    check(env, excess > LINK_BURST - 35, f"the accepted input did not reach the burst limit ({excess:.1f})")
+    check(env, worst <= READ_WAIT_ANY_OUTPUT, f"read waited {worst} cycles with a full queue, bound {READ_WAIT_ANY_OUTPUT}")
     monitor.stop()
     await env.finish()
 
@@ -867,3 +937,11 @@ def test_active_read_wait_full_se():
 
 def test_active_read_wait_full_de():
     _run(DE_FULL, "active_read_wait", "corner_read_wait_de")
+
+
+def test_active_read_wait_queued_full_se():
+    _run(SE_FULL, "active_read_wait_queued", "corner_read_wait_queued_se")
+
+
+def test_active_read_wait_queued_full_de():
+    _run(DE_FULL, "active_read_wait_queued", "corner_read_wait_queued_de")
