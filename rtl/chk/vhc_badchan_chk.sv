@@ -34,8 +34,9 @@ module vhc_badchan_chk
   localparam int SHADOW_DEPTH = 2 ** SHADOW_W;
   localparam int RUN_DEPTH = 2 ** RUN_W;
 
-  // A releasing beat waits behind at most BUFFER_DEPTH - 1 beats, then takes the read pipeline
-  localparam int DRAIN_LIMIT = BUFFER_DEPTH + READ_LATENCY;
+  // A released beat sits at most BUFFER_DEPTH - 2 reads behind the read pointer, is read in the
+  // cycle after the release, and then takes the read pipeline
+  localparam int DRAIN_LIMIT = BUFFER_DEPTH - 1 + READ_LATENCY;
 
   // Flags that the handler must pass unchanged
   localparam logic [31:0] KEPT_FLAGS = 32'h3F00_0000;
@@ -253,6 +254,10 @@ module vhc_badchan_chk
   disabled_passes :
   assert property (@(posedge clk) disable iff (checks_off)
       sample_out && !view_interp |-> badchan_egress_beat.data == expected.data);
+
+  interp_exclusive :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sample_out |-> !(egress_sample.flags.interp && egress_sample.flags.interp_fail));
 
   interp_fail_event :
   assert property (@(posedge clk) disable iff (checks_off)

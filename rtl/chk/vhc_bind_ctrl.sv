@@ -21,6 +21,8 @@ bind vhc_ctrl vhc_ctrl_chk #(
     .ctrl_table_complete_tables(ctrl_table_complete_tables),
     .ctrl_capture_arm          (ctrl_capture_arm),
     .ctrl_capture_abort        (ctrl_capture_abort),
+    .unit_ctrl_events          (unit_ctrl_events),
+    .ingest_ctrl_missing       (ingest_ctrl_missing),
     .counter_clear_valid       (counter_clear_valid),
     .counter_clear_index       (counter_clear_index),
     .counter_counts            (counter_counts),

@@ -6,6 +6,7 @@ bind vhc_egress vhc_egress_chk #(
     .clk                  (clk),
     .rst_n                (rst_n),
     .correct_egress_valid (correct_egress_valid),
+    .correct_egress_beat  (correct_egress_beat),
     .egress_correct_credit(egress_correct_credit),
     .fifo_push_ready      (fifo_push_ready),
     .fifo_count           (fifo_count),

@@ -25,6 +25,8 @@ module vhc_ctrl_chk
     input tbl_vec_t                                  ctrl_table_complete_tables,
     input logic                                      ctrl_capture_arm,
     input logic                                      ctrl_capture_abort,
+    input events_t                                   unit_ctrl_events,
+    input logic     [       VIEW_W-1:0]              ingest_ctrl_missing,
     input logic                                      counter_clear_valid,
     input logic     [COUNT_INDEX_W-1:0]              counter_clear_index,
     input logic     [       EVENTS-1:0][COUNT_W-1:0] counter_counts,
@@ -51,6 +53,54 @@ module vhc_ctrl_chk
   end
 
   assign checks_off = !rst_n || !reset_seen;
+
+  // Add to a counter, saturating at all ones
+  function automatic logic [COUNT_W-1:0] saturating_add(logic [COUNT_W-1:0] count,
+                                                        logic [COUNT_W-1:0] amount);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, amount};
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  // Amount that event vector adds to counter index
+  function automatic logic [COUNT_W-1:0] event_amount(int index, events_t events,
+                                                      logic [VIEW_W-1:0] missing);
+    if (!events[index]) begin
+      return '0;
+    end
+    return (index == EVT_MISSING) ? COUNT_W'(missing) : COUNT_W'(1'b1);
+  endfunction
+
+  // Keep two cycles of events and one of counts
+  logic                                     history_valid;
+  logic    [              1:0]              reset_history;
+  events_t                                  events_q1;
+  events_t                                  events_q2;
+  logic    [       VIEW_W-1:0]              missing_q1;
+  logic    [       VIEW_W-1:0]              missing_q2;
+  logic                                     clear_valid_q;
+  logic    [COUNT_INDEX_W-1:0]              clear_index_q;
+  logic    [       EVENTS-1:0][COUNT_W-1:0] counts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_history <= '0;
+    end else begin
+      reset_history <= {reset_history[0], 1'b1};
+    end
+  end
+
+  assign history_valid = reset_history[1];
+
+  always_ff @(posedge clk) begin
+    events_q1     <= unit_ctrl_events;
+    events_q2     <= events_q1;
+    missing_q1    <= ingest_ctrl_missing;
+    missing_q2    <= missing_q1;
+    clear_valid_q <= counter_clear_valid;
+    clear_index_q <= counter_clear_index;
+    counts_q      <= counter_counts;
+  end
 
   localparam tbl_vec_t TABLE_EXISTS = (NUM_SETS > 1) ? 5'b11111 : 5'b10011;
 
@@ -143,6 +193,22 @@ module vhc_ctrl_chk
     count_cleared :
     assert property (@(posedge clk) disable iff (checks_off)
         counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i) |=> counter_counts[i] == '0);
+
+    // Each event is counted once, two cycles after it occurs
+    count_exact :
+    assert property (@(posedge clk) disable iff (checks_off)
+        history_valid && !(clear_valid_q && clear_index_q == COUNT_INDEX_W'(i))
+        |-> counter_counts[i] == saturating_add(
+        counts_q[i], event_amount(i, events_q2, missing_q2)
+    ));
+
+    count_saturates :
+    assert property (@(posedge clk) disable iff (checks_off)
+        counter_counts[i] == '1 && !(counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i))
+        |=> counter_counts[i] == '1);
+
+    count_zero_after_reset :
+    assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |=> counter_counts[i] == '0);
   end
 
   // Interrupt follows the registered status and enable

@@ -1,9 +1,10 @@
 // FIFO checker
 
 module vhc_fifo_chk #(
-    parameter  int unsigned DEPTH   = 16,
-    parameter  int unsigned WIDTH   = 32,
-    localparam int unsigned COUNT_W = $clog2(DEPTH) + 1
+    parameter  int unsigned DEPTH        = 16,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned FILL_LATENCY = 3,
+    localparam int unsigned COUNT_W      = $clog2(DEPTH) + 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -17,24 +18,36 @@ module vhc_fifo_chk #(
 );
 
   localparam int TOTAL_W = 32;
+  localparam int STARVED_W = 8;
 
-  logic               push_fire;
-  logic               pop_fire;
-  logic               pop_stalled;
-  logic               out_of_reset;
-  logic [TOTAL_W-1:0] pushed_total;
-  logic [TOTAL_W-1:0] popped_total;
-  logic               tracking;
-  logic               tracked_pop;
-  logic [TOTAL_W-1:0] tracked_sequence;
-  logic [  WIDTH-1:0] tracked_data;
+  // With pop_ready held high, the head refills from the RAM fast enough that a waiting word sees
+  // at most two cycles without a pop, and the queue never holds more than the prefetch buffer
+  localparam int MAX_BUBBLES = 2;
+  localparam int READY_DEPTH = 4;
+  localparam logic [TOTAL_W-1:0] EXTRA_WAIT = MAX_BUBBLES + 1;
+
+  logic                 push_fire;
+  logic                 pop_fire;
+  logic                 pop_stalled;
+  logic                 out_of_reset;
+  logic [  TOTAL_W-1:0] pushed_total;
+  logic [  TOTAL_W-1:0] popped_total;
+  logic                 tracking;
+  logic                 tracked_pop;
+  logic [  TOTAL_W-1:0] tracked_sequence;
+  logic [    WIDTH-1:0] tracked_data;
+  logic [STARVED_W-1:0] starved_cycles;
+  logic                 tracked_ready;
+  logic [  TOTAL_W-1:0] tracked_ahead;
+  logic [  TOTAL_W-1:0] tracked_age;
+  logic                 ready_always;
 
   // Arm after the first reset
   // Simulation starts from random state, possibly with a clock edge at time zero, so nothing is
   // checked before rst_n has been seen low.
-  logic               reset_armed;
-  logic               reset_seen;
-  logic               checks_off;
+  logic                 reset_armed;
+  logic                 reset_seen;
+  logic                 checks_off;
 
   initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
@@ -93,6 +106,37 @@ module vhc_fifo_chk #(
     if (push_fire && !tracking) begin
       tracked_sequence <= pushed_total;
       tracked_data <= push_data;
+      tracked_ahead <= pushed_total - popped_total - TOTAL_W'(pop_fire);
+    end
+  end
+
+  // Time the tracked word while pop_ready stays high
+  always_ff @(posedge clk) begin
+    if (push_fire && !tracking) begin
+      tracked_ready <= 1'b1;
+      tracked_age   <= TOTAL_W'(1'b1);
+    end else begin
+      tracked_ready <= tracked_ready && pop_ready;
+      tracked_age   <= tracked_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_always <= 1'b1;
+    end else if (!pop_ready) begin
+      ready_always <= 1'b0;
+    end
+  end
+
+  // Count cycles with entries stored but none offered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starved_cycles <= '0;
+    end else if (pop_valid || count == '0) begin
+      starved_cycles <= '0;
+    end else if (starved_cycles != '1) begin
+      starved_cycles <= starved_cycles + 1'b1;
     end
   end
 
@@ -131,6 +175,17 @@ module vhc_fifo_chk #(
 
   pop_data_held :
   assert property (@(posedge clk) disable iff (checks_off) pop_stalled |=> $stable(pop_data));
+
+  // Stored entry offered within the fill latency
+  head_filled :
+  assert property (@(posedge clk) disable iff (checks_off) starved_cycles <= STARVED_W'(FILL_LATENCY));
+
+  tracked_word_timely :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tracking && tracked_ready |-> tracked_age <= tracked_ahead + EXTRA_WAIT);
+
+  ready_queue_short :
+  assert property (@(posedge clk) disable iff (checks_off) ready_always |-> count <= COUNT_W'(READY_DEPTH));
 
   // Tracked word leaves intact
   tracked_word_intact :
