@@ -133,7 +133,7 @@ async def heartbeat(env: VhcEnv, views: int) -> None:
         )
 
 
-# Watch of the reset check, judged again by the known-issue test
+# Watch of the reset check, judged again by the test of the outputs without a reset
 RESET_RESULTS = {}
 RESET_PHASES = ("in reset", "reset synchronizer", "idle after reset", "traffic after reset")
 
@@ -187,7 +187,7 @@ async def reset_from_x(dut):
     errors = env.scoreboard.errors
     assert not errors, f"{len(errors)} errors in the traffic, first: {errors[0]}"
 
-    # Judge the outputs with a reset, keep the others for the known-issue test
+    # Judge the outputs with a reset and keep the others for their own test
     failures = []
     for phase in RESET_PHASES:
         bad = report_phase(log, watch, phase, RESET_OUTPUTS, "outputs with a reset")

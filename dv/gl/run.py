@@ -172,7 +172,9 @@ def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], pa
         statement = match.group(0)
         if any(net in clock_nets for net in pins.values()):
             clock_loads += 1
-            if not (cell.startswith(("DFF", "fakeram", "fakeregfile"))):
+            # Dummy loads that balance the clock tree have their input on it and nothing else
+            functional = any(net not in clock_nets for net in pins.values())
+            if functional and not cell.startswith(("DFF", "fakeram", "fakeregfile")):
                 other_loads.append(f"{cell} {name}")
 
             def on_clock(pin_match):
