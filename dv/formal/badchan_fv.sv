@@ -3,14 +3,14 @@
 module badchan_fv
   import vhc_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input cfg_t                   cfg,
-    input logic                   in_valid,
-    input beat_kind_e             in_kind,
-    input logic      [CHAN_W-1:0] in_frame_chan,
-    input logic      [      31:0] in_data,
-    input logic                   watch_pick
+    input logic                    clk,
+    input logic                    rst_n,
+    input cfg_t                    cfg,
+    input logic                    in_valid,
+    input beat_kind_e              in_kind,
+    input logic       [CHAN_W-1:0] in_frame_chan,
+    input logic       [      31:0] in_data,
+    input logic                    watch_pick
 );
 
   localparam int unsigned PTR_W = $clog2(ROW_LEN) + 1;
@@ -26,27 +26,27 @@ module badchan_fv
   // Flags that the handler passes unchanged: SAT_IN, STUCK, TAG_ERR, UNCAL, BAD, SAT_OUT
   localparam logic [31:0] KEPT_FLAGS = 32'h3F00_0000;
 
-  out_beat_t                 in_beat;
-  logic                      out_valid;
-  out_beat_t                 out_beat;
-  events_t                   events;
-  logic                      reset_done = 1'b0;
-  logic      [ CHAN_W:0]     sample_count;
-  logic                      in_release;
-  logic      [COUNT_W-1:0]   outstanding;
-  logic                      watching;
-  logic                      watched_left;
-  out_beat_t                 watched_beat;
-  logic      [ENTRY_W-1:0]   watched_entry;
-  logic      [COUNT_W-1:0]   watched_ahead;
-  logic                      watched_out;
-  logic                      watched_released;
-  logic      [COUNT_W-1:0]   watched_wait;
-  out_smp_t                  watched_sample;
-  out_smp_t                  out_sample;
-  logic                      watched_bad;
-  logic      [  PTR_W-1:0]   stored;
-  logic      [  PTR_W-1:0]   released;
+  out_beat_t               in_beat;
+  logic                    out_valid;
+  out_beat_t               out_beat;
+  events_t                 events;
+  logic                    reset_done = 1'b0;
+  logic      [   CHAN_W:0] sample_count;
+  logic                    in_release;
+  logic      [COUNT_W-1:0] outstanding;
+  logic                    watching;
+  logic                    watched_left;
+  out_beat_t               watched_beat;
+  logic      [ENTRY_W-1:0] watched_entry;
+  logic      [COUNT_W-1:0] watched_ahead;
+  logic                    watched_out;
+  logic                    watched_released;
+  logic      [COUNT_W-1:0] watched_wait;
+  out_smp_t                watched_sample;
+  out_smp_t                out_sample;
+  logic                    watched_bad;
+  logic      [  PTR_W-1:0] stored;
+  logic      [  PTR_W-1:0] released;
 
   vhc_badchan u_badchan (
       .clk                  (clk),
@@ -91,8 +91,7 @@ module badchan_fv
     assume (!(in_kind == BEAT_SAMPLE) || !in_data[31] && !in_data[30]);
   end
 
-  assign in_release = in_valid
-      && ((in_kind != BEAT_SAMPLE) || (sample_count[COLUMN_W-1:0] == '1));
+  assign in_release = in_valid && ((in_kind != BEAT_SAMPLE) || (sample_count[COLUMN_W-1:0] == '1));
 
   // Count beats inside the handler
   always_ff @(posedge clk) begin
@@ -144,7 +143,7 @@ module badchan_fv
       || watched_sample.flags.tag_err;
 
   // Row buffer never overflows
-  assign stored   = u_badchan.write_ptr - u_badchan.read_ptr;
+  assign stored = u_badchan.write_ptr - u_badchan.read_ptr;
   assign released = u_badchan.release_ptr - u_badchan.read_ptr;
 
   always_comb begin
@@ -248,10 +247,11 @@ module badchan_fv
         assert (watched_released == (watched_offset < COUNT_W'(released)));
       end
       assert (watched_released || (watched_wait == '0));
-      assert (!watched_released
-          || (watched_wait + watched_remaining <= COUNT_W'(DRAIN_LIMIT)));
-      assert (watched_entry[ENTRY_W-1 -: $bits(out_beat_t)] == watched_beat);
-      assert (watched_entry[$clog2(ROW_LEN)] == ((watched_beat.kind == BEAT_SAMPLE) && watched_bad));
+      assert (!watched_released || (watched_wait + watched_remaining <= COUNT_W'(DRAIN_LIMIT)));
+      assert (watched_entry[ENTRY_W-1-:$bits(out_beat_t)] == watched_beat);
+      assert (watched_entry[$clog2(
+          ROW_LEN
+      )] == ((watched_beat.kind == BEAT_SAMPLE) && watched_bad));
       assert (watched_beat.kind inside {BEAT_SAMPLE, BEAT_HEADER, BEAT_TRAILER});
       assert (!(watched_beat.kind == BEAT_SAMPLE)
           || !watched_sample.flags.interp && !watched_sample.flags.interp_fail);

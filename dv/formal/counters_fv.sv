@@ -6,26 +6,26 @@ module counters_fv
     localparam int unsigned COUNT_W = 32,
     localparam int unsigned INDEX_W = $clog2(EVENTS)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input events_t                event_pulse,
-    input logic    [ VIEW_W-1:0]  missing_count,
-    input logic                   clear_valid,
-    input logic    [INDEX_W-1:0]  clear_index
+    input logic                  clk,
+    input logic                  rst_n,
+    input events_t               event_pulse,
+    input logic    [ VIEW_W-1:0] missing_count,
+    input logic                  clear_valid,
+    input logic    [INDEX_W-1:0] clear_index
 );
 
   localparam logic [COUNT_W-1:0] FULL = '1;
 
-  logic [EVENTS-1:0][COUNT_W-1:0] counts;
-  logic                           reset_done = 1'b0;
-  logic [           1:0]          active;
-  logic [EVENTS-1:0]              event_q1;
-  logic [EVENTS-1:0]              event_q2;
-  logic [VIEW_W-1:0]              missing_q1;
-  logic [VIEW_W-1:0]              missing_q2;
-  logic                           clear_valid_q;
-  logic [INDEX_W-1:0]             clear_index_q;
-  logic [EVENTS-1:0][COUNT_W-1:0] counts_q;
+  logic [ EVENTS-1:0][COUNT_W-1:0] counts;
+  logic                            reset_done = 1'b0;
+  logic [        1:0]              active;
+  logic [ EVENTS-1:0]              event_q1;
+  logic [ EVENTS-1:0]              event_q2;
+  logic [ VIEW_W-1:0]              missing_q1;
+  logic [ VIEW_W-1:0]              missing_q2;
+  logic                            clear_valid_q;
+  logic [INDEX_W-1:0]              clear_index_q;
+  logic [ EVENTS-1:0][COUNT_W-1:0] counts_q;
 
   vhc_ctrl_counters u_counters (
       .clk          (clk),
@@ -68,8 +68,8 @@ module counters_fv
 
   for (genvar i = 0; i < EVENTS; i++) begin : g_counter
     logic               cleared;
-    logic [COUNT_W:0]   amount;
-    logic [COUNT_W:0]   sum;
+    logic [  COUNT_W:0] amount;
+    logic [  COUNT_W:0] sum;
     logic [COUNT_W-1:0] expected;
 
     // Expect the event of two cycles ago, saturated at all ones

@@ -28,28 +28,28 @@ module egress_fv
   // The handler is proved to hold at most a row less one beat plus its five read stages
   localparam int unsigned HANDLER_LIMIT = ROW_LEN + 5;
 
-  logic                       ingest_ready;
-  tbl_rd_req_t                table_req;
-  logic                       correct_valid;
-  out_beat_t                  correct_beat;
-  logic                       credit;
-  tap_t                       tap;
-  events_t                    correct_events;
-  logic                       m_axis_tvalid;
-  logic        [AXIS_W-1:0]   m_axis_tdata;
-  logic                       m_axis_tuser;
-  logic                       m_axis_tlast;
-  events_t                    egress_events;
-  logic                       egress_empty;
+  logic                              ingest_ready;
+  tbl_rd_req_t                       table_req;
+  logic                              correct_valid;
+  out_beat_t                         correct_beat;
+  logic                              credit;
+  tap_t                              tap;
+  events_t                           correct_events;
+  logic                              m_axis_tvalid;
+  logic        [         AXIS_W-1:0] m_axis_tdata;
+  logic                              m_axis_tuser;
+  logic                              m_axis_tlast;
+  events_t                           egress_events;
+  logic                              egress_empty;
 
-  logic                       reset_done = 1'b0;
-  logic                       out_of_reset;
-  logic                       accept;
-  logic                       handshake;
-  logic [CORRECT_LATENCY-1:0] accept_history;
-  logic [       TOTAL_W-1:0]  in_handler;
-  logic [       TOTAL_W-1:0]  in_correct;
-  logic [       TOTAL_W-1:0]  reserved_total;
+  logic                              reset_done = 1'b0;
+  logic                              out_of_reset;
+  logic                              accept;
+  logic                              handshake;
+  logic        [CORRECT_LATENCY-1:0] accept_history;
+  logic        [        TOTAL_W-1:0] in_handler;
+  logic        [        TOTAL_W-1:0] in_correct;
+  logic        [        TOTAL_W-1:0] reserved_total;
 
   vhc_correct #(
       .NUM_SETS(1),
@@ -157,7 +157,7 @@ module egress_fv
 
   // Watch one accepted beat through the datapath
   logic              correct_watching;
-  logic [ AGE_W-1:0] correct_age;
+  logic  [AGE_W-1:0] correct_age;
   beat_t             correct_watched;
 
   always_ff @(posedge clk) begin
@@ -186,11 +186,11 @@ module egress_fv
   end
 
   // Watch one beat pushed into the output FIFO
-  logic               egress_watching;
-  logic               egress_left;
-  out_beat_t          egress_watched;
-  logic [COUNT_W-1:0] egress_ahead;
-  logic               egress_out;
+  logic                    egress_watching;
+  logic                    egress_left;
+  out_beat_t               egress_watched;
+  logic      [COUNT_W-1:0] egress_ahead;
+  logic                    egress_out;
 
   assign egress_out = egress_watching && handshake && (egress_ahead == '0);
 
@@ -201,9 +201,8 @@ module egress_fv
       egress_ahead    <= '0;
     end else if (!egress_watching && !egress_left && handler_valid && egress_watch_pick) begin
       egress_watching <= 1'b1;
-      egress_watched  <= handler_beat;
-      egress_ahead    <= COUNT_W'(u_egress.fifo_count) + COUNT_W'(m_axis_tvalid)
-          - COUNT_W'(handshake);
+      egress_watched <= handler_beat;
+      egress_ahead <= COUNT_W'(u_egress.fifo_count) + COUNT_W'(m_axis_tvalid) - COUNT_W'(handshake);
     end else if (egress_watching && handshake) begin
       if (egress_ahead == '0) begin
         egress_watching <= 1'b0;
@@ -292,14 +291,14 @@ module egress_fv
   end
 
   // Internal invariants of the output FIFO that close the induction
-  logic [COUNT_W-1:0] ram_count;
-  logic [COUNT_W-1:0] prefetch_count;
-  logic [COUNT_W-1:0] in_flight;
-  logic [COUNT_W-1:0] fifo_ahead;
-  logic [COUNT_W-1:0] behind_prefetch;
-  logic [INDEX_W-1:0] ram_slot;
-  logic [        1:0] prefetch_slot;
-  logic [       33:0] watched_entry;
+  logic [                  COUNT_W-1:0] ram_count;
+  logic [                  COUNT_W-1:0] prefetch_count;
+  logic [                  COUNT_W-1:0] in_flight;
+  logic [                  COUNT_W-1:0] fifo_ahead;
+  logic [                  COUNT_W-1:0] behind_prefetch;
+  logic [                  INDEX_W-1:0] ram_slot;
+  logic [                          1:0] prefetch_slot;
+  logic [$bits(beat_kind_e)+AXIS_W-1:0] watched_entry;
 
   assign ram_count = COUNT_W'(u_egress.u_fifo.g_ram.ram_count);
   assign prefetch_count = COUNT_W'(u_egress.u_fifo.g_ram.prefetch_count);

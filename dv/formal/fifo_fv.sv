@@ -11,10 +11,10 @@ module fifo_fv
     input logic                     input_pop_ready,
     input logic                     input_watch_pick,
 
-    input logic        egress_push_valid,
-    input logic [33:0] egress_push_data,
-    input logic        egress_pop_ready,
-    input logic        egress_watch_pick
+    input logic                                 egress_push_valid,
+    input logic [$bits(beat_kind_e)+AXIS_W-1:0] egress_push_data,
+    input logic                                 egress_pop_ready,
+    input logic                                 egress_watch_pick
 );
 
   logic reset_done = 1'b0;
@@ -43,7 +43,7 @@ module fifo_fv
 
   fifo_watch #(
       .DEPTH(EGRESS_FIFO_DEPTH),
-      .WIDTH(34)
+      .WIDTH($bits(beat_kind_e) + AXIS_W)
   ) u_egress (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -81,16 +81,16 @@ module fifo_watch #(
 
   logic                 push_ready;
   logic                 pop_valid;
-  logic [  WIDTH-1:0]   pop_data;
-  logic [COUNT_W-1:0]   count;
+  logic [    WIDTH-1:0] pop_data;
+  logic [  COUNT_W-1:0] count;
   logic                 push_fire;
   logic                 pop_fire;
   logic                 out_of_reset;
-  logic [COUNT_W-1:0]   outstanding;
+  logic [  COUNT_W-1:0] outstanding;
   logic                 watching;
   logic                 watched_left;
-  logic [  WIDTH-1:0]   watched_data;
-  logic [COUNT_W-1:0]   watched_ahead;
+  logic [    WIDTH-1:0] watched_data;
+  logic [  COUNT_W-1:0] watched_ahead;
   logic                 watched_pop;
   logic [LATENCY_W-1:0] starved_cycles;
   logic                 ready_since_pick;
@@ -99,7 +99,7 @@ module fifo_watch #(
   logic [  COUNT_W-1:0] watched_age;
   logic                 ready_always;
   logic                 pop_stalled_q;
-  logic [  WIDTH-1:0]   pop_data_q;
+  logic [    WIDTH-1:0] pop_data_q;
 
   vhc_fifo #(
       .DEPTH  (DEPTH),
