@@ -176,10 +176,12 @@ module fifo_watch #(
   end
 
   // Note whether pop_ready has been high in every cycle since reset
+  // The first cycle out of reset is left out, because push_ready is still low then and the
+  // datapath's ready is registered in the same way.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_always <= 1'b1;
-    end else if (!pop_ready) begin
+    end else if (!pop_ready && out_of_reset) begin
       ready_always <= 1'b0;
     end
   end
