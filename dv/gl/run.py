@@ -284,7 +284,8 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     if build not in netlists:
         glue = [REPO_DIR / "rtl" / name for name in GLUE_FILES] + [REPO_DIR / "rtl" / f"{top}.sv"]
         parameters = {"NUM_CONV": num_conv}
-        print(f"gl: {build}: {len(netlists)} unit netlists wired by {', '.join(path.name for path in glue)}", flush=True)
+        names = ", ".join(path.name for path in glue)
+        print(f"gl: {build}: {len(netlists)} unit netlists wired by {names}", flush=True)
 
     # Compile with the cell and macro models
     log_path = build_dir / "build.log"
@@ -306,7 +307,8 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     print(f"gl: {build}: compiled in {time.monotonic() - start:.0f} s", flush=True)
 
     # Refuse ports whose widths differ between the top level and a unit netlist
-    mismatches = [line.strip() for line in log_path.read_text(errors="replace").splitlines() if PORT_MISMATCH.search(line)]
+    log_lines = log_path.read_text(errors="replace").splitlines()
+    mismatches = [line.strip() for line in log_lines if PORT_MISMATCH.search(line)]
     if mismatches:
         raise GateLevelError(f"{build}: port widths differ, first: {mismatches[0]} (log {log_path})")
 
@@ -427,7 +429,10 @@ def main() -> int:
     found = {}
     for build in args.builds:
         try:
-            found[build] = {build: args.netlist} if args.netlist else find_netlists(args.pnr_dir.resolve(), build, args.stage)
+            if args.netlist:
+                found[build] = {build: args.netlist}
+            else:
+                found[build] = find_netlists(args.pnr_dir.resolve(), build, args.stage)
         except GateLevelError as error:
             failures.append(str(error))
             print(f"gl: {error}", flush=True)
