@@ -5,6 +5,7 @@ rtl/chk/vhc_correct_chk.sv
 rtl/chk/vhc_ctrl_chk.sv
 rtl/chk/vhc_egress_chk.sv
 rtl/chk/vhc_fifo_chk.sv
+rtl/chk/vhc_flat_capture_chk.sv
 rtl/chk/vhc_ingest_chk.sv
 rtl/chk/vhc_ingest_stuck_chk.sv
 rtl/chk/vhc_ram_1r1w_chk.sv
@@ -27,6 +28,7 @@ rtl/chk/vhc_bind_correct.sv
 rtl/chk/vhc_bind_cover.sv
 rtl/chk/vhc_bind_ctrl.sv
 rtl/chk/vhc_bind_egress.sv
+rtl/chk/vhc_bind_flat_capture.sv
 rtl/chk/vhc_bind_ingest.sv
 rtl/chk/vhc_bind_recip.sv
 rtl/chk/vhc_bind_table_mgr.sv

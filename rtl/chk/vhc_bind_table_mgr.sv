@@ -27,7 +27,20 @@ bind vhc_table_mgr vhc_table_mgr_chk #(
     .table_capture_prior_rsp_valid(table_capture_prior_rsp_valid),
     .tracker_grant                (tracker_grant),
     .table_tracker_rd_rsp_valid   (table_tracker_rd_rsp_valid),
-    .table_ctrl_events            (table_ctrl_events)
+    .table_ctrl_events            (table_ctrl_events),
+    .ctrl_table_swap_valid        (ctrl_table_swap_valid),
+    .ctrl_table_swap_tables       (ctrl_table_swap_tables),
+    .tracker_swap                 (tracker_swap),
+    .capture_table_own            (capture_table_own),
+    .capture_table_own_set        (capture_table_own_set),
+    .capture_table_own_table      (capture_table_own_table),
+    .track_enable                 (ctrl_table_cfg.track_enable),
+    .engine_write_valid           (engine_write_valid),
+    .datapath_read                (datapath_read_s1),
+    .axi_bank_valid               (axi_bank_valid),
+    .axi_bank_write               (axi_bank_write),
+    .axi_bank_select              (axi_bank_select),
+    .bank_axi_ready               (bank_axi_ready)
 );
 
 bind vhc_table_bank vhc_table_bank_chk #(

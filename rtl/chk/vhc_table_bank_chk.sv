@@ -125,4 +125,9 @@ module vhc_table_bank_chk #(
   axi_ready_only_when_asked :
   assert property (@(posedge clk) disable iff (checks_off) axi_ready |-> axi_valid);
 
+  // An AXI read of the shadow waits only for an owner write
+  axi_shadow_read_at_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      axi_valid && !axi_write && (axi_bank != active_bank) && !engine_write_valid |-> axi_ready);
+
 endmodule

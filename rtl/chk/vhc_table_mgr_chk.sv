@@ -29,7 +29,20 @@ module vhc_table_mgr_chk
     input logic                                  table_capture_prior_rsp_valid,
     input logic                                  tracker_grant,
     input logic                                  table_tracker_rd_rsp_valid,
-    input events_t                               table_ctrl_events
+    input events_t                               table_ctrl_events,
+    input logic                                  ctrl_table_swap_valid,
+    input tbl_vec_t                              ctrl_table_swap_tables,
+    input tbl_vec_t                              tracker_swap,
+    input logic                                  capture_table_own,
+    input logic                                  capture_table_own_set,
+    input chan_table_e                           capture_table_own_table,
+    input logic                                  track_enable,
+    input tbl_vec_t                              engine_write_valid,
+    input tbl_vec_t                              datapath_read,
+    input tbl_vec_t                              axi_bank_valid,
+    input logic                                  axi_bank_write,
+    input logic                                  axi_bank_select,
+    input tbl_vec_t                              bank_axi_ready
 );
 
   localparam int unsigned NUM_CHAN = NUM_CONV * CHAN_PER_CONV;
@@ -64,6 +77,13 @@ module vhc_table_mgr_chk
   logic          [NUM_SETS-1:0]            slice_valid_before;
   events_t                                 own_events;
   view_tables_t                            response_tables;
+  tbl_vec_t                                expected_owned;
+  logic                                    capture_set;
+  logic                                    capture_flat;
+  logic                                    swap_window;
+  tbl_vec_t                                axi_write_grant;
+  tbl_vec_t                                axi_active_read;
+  logic          [TBL_BITS-1:0][      1:0] active_read_waits;
   logic          [   OFS_W-1:0]            expected_offset;
   flat_entry_t                             expected_flat;
   slice_word_t                             expected_slice;
@@ -136,6 +156,36 @@ module vhc_table_mgr_chk
     own_events.axi_error = 1'b0;
     own_events.axi_gain_bad = 1'b0;
     own_events.cmd_refused = 1'b0;
+  end
+
+  // Owners as the ownership rules name them
+  assign capture_set  = (NUM_SETS > 1) && capture_table_own_set;
+  assign capture_flat = capture_table_own_table == TBL_FLAT;
+
+  always_comb begin
+    expected_owned = '0;
+    expected_owned[{1'b0, capture_set, capture_flat}] = capture_table_own;
+    expected_owned[TBL_BIT_SLICE] = track_enable;
+    expected_owned = expected_owned & TABLES_PRESENT;
+  end
+
+  assign swap_window = !read_stage_sample && !read_stage_trailer && (read_stage_header || !view_open);
+
+  // Count the cycles an AXI read of an active bank waits while the datapath leaves it free
+  for (genvar index = 0; index < TBL_BITS; index++) begin : g_axi_table
+    assign axi_write_grant[index] = axi_bank_valid[index] && axi_bank_write && bank_axi_ready[index];
+    assign axi_active_read[index] = axi_bank_valid[index] && !axi_bank_write &&
+        (axi_bank_select == active_bank[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_read_waits[index] <= '0;
+      end else if (!axi_active_read[index] || bank_axi_ready[index]) begin
+        active_read_waits[index] <= '0;
+      end else if (!datapath_read[index] && (active_read_waits[index] != '1)) begin
+        active_read_waits[index] <= active_read_waits[index] + 1'b1;
+      end
+    end
   end
 
   // Request known out of reset
@@ -227,6 +277,44 @@ module vhc_table_mgr_chk
   // Owned and locked tables take no swap request
   swap_respects_owner :
   assert property (@(posedge clk) disable iff (checks_off) (swap_accept & (owned | locked)) == '0);
+
+  // A pending swap is taken at the first view boundary
+  pending_taken_at_boundary :
+  assert property (@(posedge clk) disable iff (checks_off)
+      swap_window |-> swap_take == pending_swap);
+
+  // A refused request leaves nothing pending, an accepted one stays pending until taken
+  for (genvar index = 0; index < TBL_BITS; index++) begin : g_swap_request
+    swap_refused_not_pending :
+    assert property (@(posedge clk) disable iff (checks_off)
+        ctrl_table_swap_valid && ctrl_table_swap_tables[index] && TABLES_PRESENT[index] &&
+        (owned[index] || locked[index]) && !pending_swap[index] && !tracker_swap[index] |=>
+        !pending_swap[index]);
+
+    swap_accepted_pending :
+    assert property (@(posedge clk) disable iff (checks_off)
+        ctrl_table_swap_valid && ctrl_table_swap_tables[index] && TABLES_PRESENT[index] &&
+        !owned[index] && !locked[index] |=> pending_swap[index]);
+  end
+
+  // Each shadow has the owner that the ownership rules name, and only its owner writes it
+  owners_as_specified :
+  assert property (@(posedge clk) disable iff (checks_off) owned == expected_owned);
+
+  engine_writes_owned :
+  assert property (@(posedge clk) disable iff (checks_off) (engine_write_valid & ~owned) == '0);
+
+  for (genvar index = 0; index < TBL_BITS; index++) begin : g_axi_write
+    axi_writes_free_shadow :
+    assert property (@(posedge clk) disable iff (checks_off)
+        axi_write_grant[index] |->
+        !owned[index] && !pending_swap[index] && (axi_bank_select != active_bank[index]) &&
+        !engine_write_valid[index]);
+
+    // An AXI read of an active bank takes at most the second cycle the datapath leaves free
+    axi_active_read_bound :
+    assert property (@(posedge clk) disable iff (checks_off) active_read_waits[index] <= 2'd1);
+  end
 
   absent_tables_idle :
   assert property (@(posedge clk) disable iff (checks_off)

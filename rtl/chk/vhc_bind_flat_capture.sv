@@ -1,0 +1,20 @@
+// Bind flat capture checker
+
+bind vhc_flat_capture vhc_flat_capture_chk #(
+    .TAG_W(TAG_W)
+) u_vhc_flat_capture_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .capture_flat_cfg       (capture_flat_cfg),
+    .capture_flat_pass_start(capture_flat_pass_start),
+    .accum_flat_pass_valid  (accum_flat_pass_valid),
+    .accum_flat_pass_chan   (accum_flat_pass_chan),
+    .accum_flat_pass_sum    (accum_flat_pass_sum),
+    .accum_flat_pass_sticky (accum_flat_pass_sticky),
+    .flat_recip_valid       (flat_recip_valid),
+    .flat_recip_operand     (flat_recip_operand),
+    .flat_recip_tag         (flat_recip_tag),
+    .flat_table_wr_valid    (flat_table_wr_valid),
+    .flat_table_wr_chan     (flat_table_wr_chan),
+    .flat_table_wr_data     (flat_table_wr_data)
+);

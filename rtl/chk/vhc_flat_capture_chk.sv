@@ -1,0 +1,123 @@
+// Flat capture checker
+
+module vhc_flat_capture_chk
+  import vhc_pkg::*;
+#(
+    parameter int unsigned TAG_W = 16
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t                         capture_flat_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                         capture_flat_pass_start,
+    input logic                         accum_flat_pass_valid,
+    input logic        [    CHAN_W-1:0] accum_flat_pass_chan,
+    input logic signed [ ACC_SUM_W-1:0] accum_flat_pass_sum,
+    input logic                         accum_flat_pass_sticky,
+    input logic                         flat_recip_valid,
+    input logic        [RECIP_IN_W-1:0] flat_recip_operand,
+    input logic        [     TAG_W-1:0] flat_recip_tag,
+    input logic                         flat_table_wr_valid,
+    input logic        [    CHAN_W-1:0] flat_table_wr_chan,
+    input flat_entry_t                  flat_table_wr_data
+);
+
+  localparam int unsigned LIMIT_W = FRAMES_W + CODE_W;
+  localparam int unsigned LATENCY = 16;
+  localparam logic signed [ACC_SUM_W-1:0] SUM_MAX = {1'b0, {(ACC_SUM_W - 1) {1'b1}}};
+
+  typedef struct packed {
+    logic              valid;
+    logic              low;
+    logic              sticky;
+    logic [CHAN_W-1:0] chan;
+  } channel_note_t;
+
+  logic                        reset_armed;
+  logic                        reset_seen;
+  logic                        checks_off;
+  logic          [LIMIT_W-1:0] low_limit;
+  logic          [LIMIT_W-1:0] low_limit_before;
+  logic          [ GAIN_W-1:0] gain_min_before;
+  logic          [ GAIN_W-1:0] gain_max_before;
+  channel_note_t               channel_note;
+  channel_note_t               channel_line     [LATENCY];
+  channel_note_t               recip_note;
+  channel_note_t               write_note;
+
+  // Arm after the first reset
+  initial reset_armed = 1'b0;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  // Form N * FLAT_MIN at the pass start
+  always_ff @(posedge clk) begin
+    if (capture_flat_pass_start) begin
+      low_limit <= LIMIT_W'(capture_flat_cfg.cap_frames) * LIMIT_W'(capture_flat_cfg.flat_min);
+    end
+    low_limit_before <= low_limit;
+    gain_min_before  <= capture_flat_cfg.gain_min;
+    gain_max_before  <= capture_flat_cfg.gain_max;
+  end
+
+  // Classify each channel from its sum and follow it to its table write
+  assign channel_note.valid = accum_flat_pass_valid;
+  assign channel_note.low = accum_flat_pass_sum <= $signed({1'b0, low_limit});
+  assign channel_note.sticky = accum_flat_pass_sticky || (accum_flat_pass_sum == SUM_MAX);
+  assign channel_note.chan = accum_flat_pass_chan;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        channel_line[stage] <= '0;
+      end
+    end else begin
+      channel_line[0] <= channel_note;
+      for (int stage = 1; stage < LATENCY; stage++) begin
+        channel_line[stage] <= channel_line[stage-1];
+      end
+    end
+  end
+
+  assign recip_note = channel_line[0];
+  assign write_note = channel_line[LATENCY-1];
+
+  // Every written gain lies inside the clamp or its channel is bad
+  gain_in_clamp_or_bad :
+  assert property (@(posedge clk) disable iff (checks_off)
+      flat_table_wr_valid |-> flat_table_wr_data.bad ||
+      ((flat_table_wr_data.gain >= gain_min_before) && (flat_table_wr_data.gain <= gain_max_before)));
+
+  // The reciprocal gets exactly the sums above N * FLAT_MIN
+  recip_above_low :
+  assert property (@(posedge clk) disable iff (checks_off) flat_recip_valid |-> $signed(
+      flat_recip_operand
+  ) > $signed(
+      {1'b0, low_limit_before}
+  ));
+
+  recip_gets_channel :
+  assert property (@(posedge clk) disable iff (checks_off)
+      recip_note.valid |-> (flat_recip_valid == !recip_note.low) &&
+      (recip_note.low || (flat_recip_tag == {recip_note.chan, recip_note.sticky})));
+
+  // Each channel is written once, bad when its sum is low, saturated or saw a flagged sample
+  write_per_channel :
+  assert property (@(posedge clk) disable iff (checks_off) flat_table_wr_valid == write_note.valid);
+
+  write_classified :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_note.valid |-> (flat_table_wr_chan == write_note.chan) &&
+      (!write_note.low || (flat_table_wr_data.bad && (flat_table_wr_data.gain == gain_max_before))) &&
+      (!write_note.sticky || flat_table_wr_data.bad));
+
+endmodule
