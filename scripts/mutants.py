@@ -21,6 +21,7 @@ TABLE = REPO_DIR / "dv" / "mutants.tsv"
 ENABLED = REPO_DIR / "dv" / "mutants_enabled.txt"
 WORK_DIR = REPO_DIR / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FAILED_NAME = "build.failed"
 LINE_GONE = "line-gone"
 EQUIVALENT = "equivalent"
 WAIVED = "waived"
@@ -490,6 +491,14 @@ def enabled_units() -> list[str]:
     return units
 
 
+def usable_cpus() -> int:
+    """CPUs this process may run on, so that a run under taskset sizes itself to its share."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return max(1, os.cpu_count() or 1)
+
+
 def pytest_command(test: str) -> list[str]:
     return [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-x", test]
 
@@ -508,11 +517,23 @@ def run_pytest(test: str, env_extra: dict[str, str], log: Path, timeout: int) ->
     return "done", result.returncode
 
 
-def baseline(test: str, timeout: int) -> tuple[str, bool]:
-    """The named test must pass on the unchanged RTL, or its kills mean nothing."""
-    log = WORK_DIR / "baseline" / (re.sub(r"[^\w.-]+", "_", test) + ".log")
-    status, code = run_pytest(test, {}, log, timeout)
-    return test, status == "done" and code == 0
+def build_env(rtl_copy: Path, sim_dir: Path, settings: argparse.Namespace) -> dict[str, str]:
+    """Environment of one test run on a copy of rtl/, built the same way for the baseline and every mutant."""
+    return {
+        "VHC_RTL_DIR": str(rtl_copy),
+        "VHC_SIM_DIR": str(sim_dir),
+        "VHC_CXX_OPT": settings.cxx_opt,
+        "VHC_BUILD_JOBS": str(settings.build_jobs),
+    }
+
+
+def baseline(test: str, settings: argparse.Namespace) -> tuple[str, bool, float]:
+    """The named test must pass on an unchanged copy of rtl/, or its kills mean nothing."""
+    start = time.monotonic()
+    work = WORK_DIR / "baseline"
+    log = work / (re.sub(r"[^\w.-]+", "_", test) + ".log")
+    status, code = run_pytest(test, build_env(work / "rtl", work / "sim", settings), log, settings.timeout)
+    return test, status == "done" and code == 0, time.monotonic() - start
 
 
 def locate(lines: list[str], row: dict[str, str]) -> int | None:
@@ -546,7 +567,7 @@ def apply_fault(target: Path, row: dict[str, str]) -> bool:
     return True
 
 
-def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, str], str, float]:
+def run_row(row: dict[str, str], settings: argparse.Namespace) -> tuple[dict[str, str], str, float]:
     start = time.monotonic()
     work = WORK_DIR / row["id"]
     if work.exists():
@@ -564,11 +585,10 @@ def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, st
     if not apply_fault(target, row):
         return row, "line gone", 0.0
 
+    # Only a test failure kills, never a build error or the wall-clock limit
     sim_dir = work / "sim"
-    status, code = run_pytest(
-        row["test"], {"VHC_RTL_DIR": str(rtl_copy), "VHC_SIM_DIR": str(sim_dir)}, work / "pytest.log", timeout
-    )
-    build_failed = any(sim_dir.glob(f"*/build.failed"))
+    status, code = run_pytest(row["test"], build_env(rtl_copy, sim_dir, settings), work / "pytest.log", settings.timeout)
+    build_failed = any(sim_dir.glob(f"*/{FAILED_NAME}"))
     if build_failed:
         verdict = "build error"
     elif status == "timeout":
@@ -579,12 +599,13 @@ def run_row(row: dict[str, str], timeout: int, keep: bool) -> tuple[dict[str, st
         verdict = "killed"
     else:
         verdict = f"error (pytest exit {code})"
-    if not keep and verdict.startswith("killed"):
+    if not settings.keep and verdict.startswith("killed"):
         shutil.rmtree(sim_dir, ignore_errors=True)
     return row, verdict, time.monotonic() - start
 
 
 def run(args: argparse.Namespace) -> int:
+    started = time.monotonic()
     rows = read_table()
     units = enabled_units()
     if args.unit:
@@ -595,6 +616,9 @@ def run(args: argparse.Namespace) -> int:
     if not units:
         print(f"mutants: no unit enabled in {ENABLED.relative_to(REPO_DIR)}, nothing to run")
         return 0
+    if not re.fullmatch(r"-O[0-3sg]", args.cxx_opt):
+        print(f"mutants: --cxx-opt must be one of -O0 to -O3, -Os or -Og, not {args.cxx_opt}")
+        return 1
 
     selected = [row for row in rows if row["unit"] in units]
     failures = []
@@ -627,28 +651,55 @@ def run(args: argparse.Namespace) -> int:
     if waived > MAX_WAIVED:
         failures.append(f"{waived} rows are waived, at most {MAX_WAIVED} may be")
     runnable = [row for row in selected if row not in missing_test and row not in gone and row not in settled]
-    print(f"mutants: {len(runnable)} mutants of {', '.join(units)}, {args.jobs} at a time")
 
+    # Size the runs to the CPUs, one compile job each unless CPUs are left over
+    cpus = usable_cpus()
+    args.jobs = args.jobs or cpus
+    args.build_jobs = max(1, cpus // args.jobs)
+    print(
+        f"mutants: {len(runnable)} mutants of {', '.join(units)} on {cpus} CPUs, {args.jobs} runs at a time, "
+        f"{args.build_jobs} compile job(s) each, models built with {args.cxx_opt}"
+    )
+
+    # Copy the unchanged RTL for the baseline, which is built exactly like the mutants
+    baseline_dir = WORK_DIR / "baseline"
+    if baseline_dir.exists():
+        shutil.rmtree(baseline_dir)
+    shutil.copytree(RTL_DIR, baseline_dir / "rtl")
+
+    # Run the baselines and the mutants in one pool, baselines first
+    tests = sorted({row["test"] for row in runnable})
+    print(f"mutants: checking that {len(tests)} tests pass on the unchanged RTL while the mutants run")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        tests = sorted({row["test"] for row in runnable})
-        print(f"mutants: checking that {len(tests)} tests pass on the unchanged RTL")
-        clean = dict(pool.map(lambda test: baseline(test, args.timeout), tests))
-        for test, passed in clean.items():
-            if not passed:
-                failures.append(f"{test} fails on the unchanged RTL (log in build/mutants/baseline)")
-        runnable = [row for row in runnable if clean[row["test"]]]
-
-        futures = [pool.submit(run_row, row, args.timeout, args.keep) for row in runnable]
-        counts: dict[str, int] = {}
+        futures = [pool.submit(baseline, test, args) for test in tests]
+        futures += [pool.submit(run_row, row, args) for row in runnable]
+        clean = {}
+        verdicts = []
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, seconds = future.result()
-            counts[verdict] = counts.get(verdict, 0) + 1
+            result = future.result()
+            if isinstance(result[0], str):
+                test, passed, seconds = result
+                clean[test] = passed
+                print(f"  baseline {test}: {'passed' if passed else 'FAILED'} ({seconds:.0f} s)")
+                continue
+            row, verdict, seconds = result
+            verdicts.append((row, verdict))
             print(f"  {row['id']} {row['unit']} {row['file']}:{row['line']} {row['kind']}: {verdict} ({seconds:.0f} s)")
-            if not verdict.startswith("killed"):
-                failures.append(f"{row['id']} {verdict} (log in build/mutants/{row['id']})")
+
+    # Count a kill only where the test passes on the unchanged RTL
+    for test, passed in sorted(clean.items()):
+        if not passed:
+            failures.append(f"{test} fails on the unchanged RTL (log in build/mutants/baseline)")
+    counts: dict[str, int] = {}
+    for row, verdict in verdicts:
+        if verdict == "killed" and not clean[row["test"]]:
+            verdict = "killed, not counted because the test fails on the unchanged RTL"
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if verdict != "killed":
+            failures.append(f"{row['id']} {verdict} (log in build/mutants/{row['id']})")
 
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) or "none run"
-    print(f"mutants: {summary}")
+    print(f"mutants: {summary} in {time.monotonic() - started:.0f} s")
     for failure in failures:
         print(f"mutants: FAIL {failure}")
     return 1 if failures else 0
@@ -662,6 +713,7 @@ def prove(args: argparse.Namespace) -> int:
     if not rows:
         print("mutants: no row is marked equivalent")
         return 1 if args.id else 0
+    jobs = args.jobs or usable_cpus()
     failures = []
     for row in rows:
         proof = REPO_DIR / row["test"].partition(":")[2].strip()
@@ -675,14 +727,23 @@ def prove(args: argparse.Namespace) -> int:
             failures.append(f"{row['id']}: line gone")
             continue
         shutil.copy(proof, work / proof.name)
-        print(f"mutants: proving {row['id']} equivalent with {proof.relative_to(REPO_DIR)}")
+        print(f"mutants: proving {row['id']} equivalent with {proof.relative_to(REPO_DIR)}, {jobs} partitions at a time")
+        start = time.monotonic()
         log = work / "eqy.log"
         with log.open("w") as handle:
             result = subprocess.run(
-                ["eqy", "-f", proof.name, "-d", "run"], cwd=work, stdout=handle, stderr=subprocess.STDOUT, check=False
+                ["eqy", "-f", proof.name, "-d", "run", "-j", str(jobs)],
+                cwd=work,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                check=False,
             )
         proved = result.returncode == 0 and "Successfully proved designs equivalent" in log.read_text()
-        print(f"  {row['id']}: {'proved equivalent' if proved else 'NOT proved'} (log in {log.relative_to(REPO_DIR)})")
+        seconds = time.monotonic() - start
+        print(
+            f"  {row['id']}: {'proved equivalent' if proved else 'NOT proved'} in {seconds:.0f} s "
+            f"(log in {log.relative_to(REPO_DIR)})"
+        )
         if not proved:
             failures.append(f"{row['id']} not proved")
     for failure in failures:
@@ -702,12 +763,14 @@ def main() -> int:
 
     run_parser = commands.add_parser("run", help="apply each mutant of the enabled units and run its test")
     run_parser.add_argument("--unit", help="run one enabled unit only")
-    run_parser.add_argument("--jobs", type=int, default=max(1, min(3, (os.cpu_count() or 2) // 2)))
+    run_parser.add_argument("--jobs", type=int, default=0, help="runs at a time (default one per usable CPU)")
+    run_parser.add_argument("--cxx-opt", default="-O0", help="C++ optimization level of the mutant builds")
     run_parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     run_parser.add_argument("--keep", action="store_true", help="keep the build folders of killed mutants")
 
     prove_parser = commands.add_parser("prove", help="run the equivalence proofs of rows marked equivalent")
     prove_parser.add_argument("--id", help="one row only")
+    prove_parser.add_argument("--jobs", type=int, default=0, help="partitions proved at a time (default one per usable CPU)")
 
     args = parser.parse_args()
     if args.command == "prove":

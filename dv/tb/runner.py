@@ -151,6 +151,14 @@ class SimConfig:
         # bank's arbitration shows as a loop (UNOPTFLAT). Yosys checks for real loops in elab.
         if coverage_enabled():
             args += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+
+        # Set the C++ optimization level from VHC_CXX_OPT
+        # Mutant runs ask for -O0, because each builds its own model and runs it only briefly.
+        level = os.environ.get("VHC_CXX_OPT", "")
+        if level:
+            if not re.fullmatch(r"-O[0-3sg]", level):
+                raise BuildError(f"VHC_CXX_OPT must be -O0 to -O3, -Os or -Og, not {level}")
+            args += ["-CFLAGS", level]
         return args
 
 
