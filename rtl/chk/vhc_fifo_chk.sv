@@ -121,10 +121,11 @@ module vhc_fifo_chk #(
     end
   end
 
+  // Leave out the first cycle after reset, in which push_ready is still low
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_always <= 1'b1;
-    end else if (!pop_ready) begin
+    end else if (!pop_ready && out_of_reset) begin
       ready_always <= 1'b0;
     end
   end
