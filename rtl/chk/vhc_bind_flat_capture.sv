@@ -16,5 +16,11 @@ bind vhc_flat_capture vhc_flat_capture_chk #(
     .flat_recip_tag         (flat_recip_tag),
     .flat_table_wr_valid    (flat_table_wr_valid),
     .flat_table_wr_chan     (flat_table_wr_chan),
-    .flat_table_wr_data     (flat_table_wr_data)
+    .flat_table_wr_data     (flat_table_wr_data),
+    .entry_valid_s17        (entry_valid[17]),
+    .plain_s17              (!entry_pipe[17].low && !entry_pipe[17].sticky),
+    .product_s17            (product_s17),
+    .exp_s17                (exp_pipe[17]),
+    .valid_s18              (valid_s18),
+    .valid_s19              (valid_s19)
 );
