@@ -764,7 +764,12 @@ def main() -> int:
     run_parser = commands.add_parser("run", help="apply each mutant of the enabled units and run its test")
     run_parser.add_argument("--unit", help="run one enabled unit only")
     run_parser.add_argument("--jobs", type=int, default=0, help="runs at a time (default one per usable CPU)")
-    run_parser.add_argument("--cxx-opt", default="-O0", help="C++ optimization level of the mutant builds")
+    run_parser.add_argument(
+        "--cxx-opt",
+        default="-O0",
+        type=lambda level: level if level.startswith("-") else f"-{level}",
+        help="C++ optimization level of the mutant builds, such as O0 or Os",
+    )
     run_parser.add_argument("--timeout", type=int, default=1800, help="seconds per test run")
     run_parser.add_argument("--keep", action="store_true", help="keep the build folders of killed mutants")
 

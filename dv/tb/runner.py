@@ -153,7 +153,7 @@ class SimConfig:
             args += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 
         # Set the C++ optimization level from VHC_CXX_OPT
-        # Mutant runs ask for -O0, because each builds its own model and runs it only briefly.
+        # Mutant runs ask for -O0, because their model builds cost more than the slower simulation.
         level = os.environ.get("VHC_CXX_OPT", "")
         if level:
             if not re.fullmatch(r"-O[0-3sg]", level):
