@@ -81,6 +81,14 @@ module vhc_egress
   always_ff @(posedge clk) begin
     if (axis_load) begin
       m_axis_tdata <= head_beat.data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axis_tuser <= 1'b0;
+      m_axis_tlast <= 1'b0;
+    end else if (axis_load) begin
       m_axis_tuser <= head_beat.kind == BEAT_HEADER;
       m_axis_tlast <= head_beat.kind == BEAT_TRAILER;
     end

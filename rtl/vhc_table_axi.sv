@@ -249,6 +249,8 @@ module vhc_table_axi
   logic         [  AXI_DATA_W-1:0]                 read_data_s2;
   logic         [READ_COUNT_W-1:0]                 read_fifo_count;
   logic         [ READ_FIFO_W-1:0]                 read_fifo_pop_data;
+  logic                                            read_fifo_last;
+  logic         [             1:0]                 read_fifo_resp;
   logic         [  MASK_WORDS-1:0][AXI_DATA_W-1:0] mask_words;
 
   // Accept addresses into one buffer per channel
@@ -719,7 +721,10 @@ module vhc_table_axi
       .count     (read_fifo_count)
   );
 
-  assign {s_axi_rlast, s_axi_rresp, s_axi_rdata} = read_fifo_pop_data;
+  // Hold last and response low between beats, because the buffer's flops have no reset
+  assign {read_fifo_last, read_fifo_resp, s_axi_rdata} = read_fifo_pop_data;
+  assign s_axi_rlast = s_axi_rvalid && read_fifo_last;
+  assign s_axi_rresp = s_axi_rvalid ? read_fifo_resp : RESP_OKAY;
   assign s_axi_rid = burst_id;
 
 endmodule

@@ -31,11 +31,6 @@ CONTROL_OUTPUTS = (
     "irq",
 )
 
-# Control outputs loaded from storage without a reset
-# They stay unknown until first loaded, so their own test is marked as an expected failure.
-UNRESET_OUTPUTS = ("m_axis_tlast", "m_axis_tuser", "s_axi_rresp", "s_axi_rlast")
-RESET_OUTPUTS = tuple(name for name in CONTROL_OUTPUTS if name not in UNRESET_OUTPUTS)
-
 # Outputs held low in reset and for the synchronizer cycles after it
 RESET_LOW_OUTPUTS = (
     "s_axis_tready",
@@ -133,8 +128,7 @@ async def heartbeat(env: VhcEnv, views: int) -> None:
         )
 
 
-# Watch of the reset check, judged again by the test of the outputs without a reset
-RESET_RESULTS = {}
+# Phases of the reset check
 RESET_PHASES = ("in reset", "reset synchronizer", "idle after reset", "traffic after reset")
 
 
@@ -187,36 +181,20 @@ async def reset_from_x(dut):
     errors = env.scoreboard.errors
     assert not errors, f"{len(errors)} errors in the traffic, first: {errors[0]}"
 
-    # Judge the outputs with a reset and keep the others for their own test
+    # Judge the control outputs
     failures = []
     for phase in RESET_PHASES:
-        bad = report_phase(log, watch, phase, RESET_OUTPUTS, "outputs with a reset")
+        bad = report_phase(log, watch, phase, CONTROL_OUTPUTS, "control outputs")
         failures += [f"{name} unknown {phase}" for name in bad]
-        RESET_RESULTS[phase] = report_phase(log, watch, phase, UNRESET_OUTPUTS, "outputs without a reset")
         report_phase(log, watch, phase, PAYLOAD_OUTPUTS, "payload outputs")
     for problem in watch.low_errors[:10]:
         log.info(f"gl: {problem}")
     failures += watch.low_errors
     assert not failures, f"{len(failures)} output problems, first: {failures[0]}"
     log.info(
-        f"gl: {len(RESET_OUTPUTS)} control outputs known from the first edge in reset, "
+        f"gl: {len(CONTROL_OUTPUTS)} control outputs known from the first edge in reset, "
         "and low where reset holds them low"
     )
-
-
-@cocotb.test(expect_fail=True)
-async def reset_from_x_unreset_outputs(dut):
-    """The outputs without a reset are known from the first edge in reset.
-
-    This fails until the RTL resets them. The AXI4-Stream output register (vhc_egress) has no
-    reset, and the AXI read channel comes straight from the flop storage of the read FIFO
-    (vhc_table_axi, vhc_fifo), which has none either.
-    """
-    if not RESET_RESULTS:
-        raise RuntimeError("reset_from_x did not record its watch")
-    unknown = sorted({name for names in RESET_RESULTS.values() for name in names})
-    dut._log.info(f"gl: control outputs unknown after reset: {', '.join(unknown) or 'none'}")
-    assert not unknown, f"{', '.join(unknown)} unknown after reset"
 
 
 @cocotb.test()
@@ -264,6 +242,5 @@ async def stream_tables(dut):
     assert stats.beyond == 0, "correction accuracy target missed"
 
     # Judge the control outputs over the whole test
-    report_phase(log, watch, "stream test", UNRESET_OUTPUTS, "outputs without a reset")
-    unknown = report_phase(log, watch, "stream test", RESET_OUTPUTS, "outputs with a reset")
+    unknown = report_phase(log, watch, "stream test", CONTROL_OUTPUTS, "control outputs")
     assert not unknown, f"{', '.join(unknown)} unknown during the stream test"

@@ -28,7 +28,7 @@ from cocotb_tools.check_results import get_results  # noqa: E402
 from tb.runner import seed_value  # noqa: E402
 
 TEST_MODULE = "gl_checks"
-CHECKS = ("reset_from_x", "reset_from_x_unreset_outputs", "stream_tables")
+CHECKS = ("reset_from_x", "stream_tables")
 MODEL_FILES = sorted(GL_DIR.glob("fake*.sv"))
 MODEL_ERROR = "gl_model error"
 TEST_VERDICT = re.compile(r"\*\* (gl_checks\.\w+) +(PASS|FAIL)")
