@@ -12,6 +12,11 @@ module vhc_flat_capture_chk
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t                          capture_flat_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    // verilator lint_off UNUSEDSIGNAL
+    input tap_t                          correct_flat_tap,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                          capture_flat_frame,
+    input logic                          flat_accum_valid,
     input logic                          capture_flat_pass_start,
     input logic                          accum_flat_pass_valid,
     input logic        [     CHAN_W-1:0] accum_flat_pass_chan,
@@ -152,6 +157,12 @@ module vhc_flat_capture_chk
       (flat_table_wr_data.bad == expected_bad) && (flat_table_wr_data.gain == expected_gain));
 
   // Every written gain lies inside the clamp or its channel is bad
+  // Request one accumulator update for each sample of a frame, so no sample counts twice
+  accum_request_per_sample :
+  assert property (@(posedge clk) disable iff (checks_off) flat_accum_valid == $past(
+      correct_flat_tap.valid && (correct_flat_tap.kind == BEAT_SAMPLE) && capture_flat_frame
+  ));
+
   gain_in_clamp_or_bad :
   assert property (@(posedge clk) disable iff (checks_off)
       flat_table_wr_valid |-> flat_table_wr_data.bad ||
