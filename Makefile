@@ -8,12 +8,15 @@ PYTEST_ARGS ?=
 MUTANT_ARGS ?=
 FORMAL_ARGS ?=
 SYNTH_FLOW_ARGS ?=
+PNR_UNITS_se ?= ingest correct badchan egress table_mgr capture tracker ctrl
+PNR_UNITS_de ?= ingest correct table_mgr capture tracker ctrl
+PNR_FLOW_ARGS ?=
 GL_PNR_DIR ?= build/pnr
 GL_STAGE ?= 6_final
 GL_NUM_CONV ?= 16
 GL_ARGS ?=
 
-.PHONY: lint test coverage elab formal mutants mutant-proofs synth gl clean
+.PHONY: lint test coverage elab formal mutants mutant-proofs synth pnr gl clean
 
 lint:
 	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
@@ -42,6 +45,15 @@ synth:
 	  exit 1; \
 	fi
 	for build in $(BUILDS); do syn/run_synth.sh $$build $(SYNTH_FLOW_ARGS) || exit 1; done
+
+pnr:
+	@if [ ! -x syn/run_pnr.sh ]; then \
+	  echo "pnr: syn/run_pnr.sh is missing, so there is no layout flow to run" >&2; \
+	  exit 1; \
+	fi
+	status=0; \
+	$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),syn/run_pnr.sh $(build) $(unit) $(PNR_FLOW_ARGS) || status=1; )) \
+	exit $$status
 
 gl:
 	$(PYTHON) dv/gl/run.py --builds $(BUILDS) --pnr-dir $(GL_PNR_DIR) --stage $(GL_STAGE) --num-conv $(GL_NUM_CONV) $(GL_ARGS)
