@@ -148,3 +148,47 @@ Findings
      - The gap is evaluated at the trailer and only with a good CRC. After a CRC
        failure the expected number advances by one.
      - ``test_stream.py``: ``test_stream_errors`` (corrupted header view number).
+   * - C1
+     - Tracking is switched off part way through a walk into a slice shadow that is
+       still marked complete from its time as the active bank. A software swap then
+       brings in a bank that mixes two tracker generations and marks it valid.
+     - high
+     - Every tracker write clears the slice shadow's complete bit for each set, and
+       only a walk that writes every converter marks it complete again.
+     - ``test_corner_cases.py``: ``test_slice_walk_cut_short`` (SE and DE, walk cut at
+       about half of 64 converters, swap, identity slice values and the valid bit).
+   * - C2
+     - In DE the slice bit of the ``COMPLETE`` readback follows set 0 only, so software
+       can read a shadow as complete while the other set's half is not.
+     - low
+     - The bit reads 1 only when the slice shadow is complete for every set of the
+       build.
+     - ``test_corner_cases.py``: ``test_slice_complete_per_set_de``.
+   * - C3
+     - A flat capture of 1,023 or 1,024 frames with extreme legal samples reaches the
+       32-bit sum limit. The saturated sum gives a gain about 0.2% off, and the channel
+       is committed as good.
+     - medium
+     - The pass treats a sum at 2^31 - 1 like a set sticky flag, and a sum at -2^31
+       fails the low test.
+     - ``test_corner_cases.py``: ``test_flat_sum_limit`` (1,024 frames, both limits and a
+       sum just inside).
+   * - C4
+     - A header accepted one cycle before the arm completes was used as the first frame
+       when it closed an open view, so the first frame depended on the framing of the
+       view before it.
+     - low
+     - A view is used only when its header is accepted in or after the cycle in which
+       the arm completes. The specification states the judgement latency and the abort
+       boundary in port cycles.
+     - ``test_corner_cases.py``: ``test_capture_arm_at_header`` and
+       ``test_capture_abort_at_trailer``.
+   * - C5
+     - A mean dark pass or a tracker walk reading an active bank held off every AXI
+       read of that bank for the whole pass or walk, about 520 cycles at full size.
+     - medium
+     - AXI and engine reads of an active bank take turns in the cycles the datapath
+       leaves free. The specification bounds the wait at the link limit.
+     - ``test_corner_cases.py``: ``test_active_read_wait_full`` and
+       ``test_active_read_wait_queued_full`` at 512 converters, and the read-wait
+       assertions of the table port checker in every test.
