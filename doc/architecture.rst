@@ -90,10 +90,11 @@ AXI) writes only the shadow, and a swap exchanges the roles at a view boundary.
 ====================  ==================  =========================================
 Memory                Size per bank       Access
 ====================  ==================  =========================================
-Dark table            NUM_CHAN x 24       active: datapath, AXI reads in free cycles
+Dark table            NUM_CHAN x 24       active: datapath, then AXI and the dark
+                                          pass by turns in free cycles
 Flat table            NUM_CHAN x 25       active: datapath, AXI reads in free cycles
 Slice table           NUM_CONV x 320      active: datapath once per converter,
-                      (x 640 in DE)       tracker and AXI in free cycles
+                      (x 640 in DE)       tracker and AXI by turns in free cycles
 Stuck history         NUM_CHAN x 16, in   one bank read and the other written in
                       two halves          every view
 Accumulator           NUM_CHAN x 39, in   one bank read and the other written per
@@ -129,7 +130,10 @@ over ten pipeline stages.
 The tracker stages three readings per converter in each view, decides at the trailer
 whether the view is usable, and walks every converter during the next view. A walk
 writes the whole shadow slice table and requests a swap, which is taken at the next
-view boundary, so an update from view v is in effect from view v + 2.
+view boundary, so an update from view v is in effect from view v + 2. Each walk write
+clears the shadow's complete bits, and only the last write of a full walk sets them, so
+a walk cut short by clearing ``TRACK_ENABLE`` never leaves a complete mix of two
+generations.
 
 Bad-channel handler
 -------------------
