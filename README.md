@@ -8,6 +8,10 @@ then rounded and saturated to a signed 24-bit value. Bad channels are replaced b
 interpolation along their detector row. The block builds its own tables from dark and
 flat frames and tracks slice drift between calibrations, without stopping the stream.
 
+Version 1.0 release candidate. It is not released as 1.0 because `make pnr` has not
+passed (see known issues). Every feature below is built and tested, and no data
+corruption or hang is known.
+
 It ships in two builds from one RTL: SE (`vhc_se`, one table set) and DE (`vhc_de`, two
 sets selected per view by the kV tag, for fast kV switching).
 
@@ -31,6 +35,7 @@ sets selected per view by the kV tag, for fast kV switching).
   registers, complete enough to verify from.
 - `doc/architecture.rst`: how the block is built.
 - `doc/design_review.rst`: the faults found in the plan and the tests that cover them.
+- `doc/signoff.rst`: what each check of the release flow gave, and what was not run.
 - `include/vhc_regs.h`: the register header for software.
 
 ## Features
@@ -55,22 +60,37 @@ sets selected per view by the kV tag, for fast kV switching).
 ## Build and test
 
 The tools come with the machine image: Verilator 5.052, slang, Yosys with `read_slang`,
-eqy, Verible, Python 3.11, and the OpenROAD flow for ASAP7 in `$FLOW_HOME`. `.ci/run`
-installs the pinned Python packages (cocotb 2.1.0, pytest, pytest-xdist, NumPy) into
-`build/venv` and runs the test command:
+SymbiYosys with yices and bitwuzla, eqy, Verible, Icarus Verilog 13, Python 3.11, and the
+OpenROAD flow for ASAP7 in `$FLOW_HOME`. `.ci/run` installs the pinned Python packages
+(cocotb 2.1.0, pytest, pytest-xdist, NumPy) into `build/venv` and runs the test command:
 
 ```
-make lint test elab mutants
+make lint test elab coverage mutants formal
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
-| `make test` | Every cocotb test under `dv/` on Verilator with assertions on, in parallel with pytest-xdist. Top-level tests run at 4 converters, the throughput tests at 512. |
+| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. Top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. Set `VHC_COVERAGE=0` for faster local runs. |
 | `make elab` | Yosys reads both builds at 4 and 512 converters and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. |
-| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001 and M012, both proved, about an hour together on this machine). Not part of CI. |
-| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist at the slow corner. Not part of CI. |
+| `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file and in total, and fails below 90% lines or branches or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
+| `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. Only a failing test or the testbench's cycle watchdog counts as a kill. |
+| `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
+| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012 and M025). Not part of CI. |
+| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). Not part of CI. |
+| `make pnr` | Lays out each unit of both builds at 16 converters from `syn/config.mk` and `syn/constraints.sdc`, then reads the flow's reports with `syn/pnr_report.py`. Not part of CI. |
+| `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and the stream test with tables. Not part of CI. |
+
+On a clean clone `bash .ci/run` took 23 minutes on 4 of the 8 cores of the development
+machine and 43 minutes on 2 cores, and passed both times.
+
+Layout runs unit by unit because the whole block is about 130,000 standard cells even at
+16 converters, far above the 40,000 cells that route in reasonable time and memory here.
+Most of the logic does not scale with the number of converters. At 16 converters every
+table memory is still a fakeram macro. The units are laid out in SE, and again in DE
+where the set count changes them (all but `vhc_badchan` and `vhc_egress`). `make gl`
+wires the unit netlists together with the RTL of `vhc_top`, or takes a whole-build
+netlist when one is present.
 
 The RTL file lists are `rtl/vhc_se.f` and `rtl/vhc_de.f`, and `rtl/chk.f` lists the
 checker modules and their bind files. `NUM_CONV` sets the number of converters (512 in
@@ -85,51 +105,74 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Reciprocal accuracy | relative error below 2^-22 | worst 2^-23.68 over 138,448 operands | `make test` (`dv/units/recip`) |
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
 | Drift tracking | 0.5% slice gain step below 0.01% within 200 views | with `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) worst slice after 200 views, 0.0017% with a stuck reference and outliers. With `TRK_INTERVAL` 3: 0.051%, missed (see known issues) | `make test` (`test_tracker.py`) |
-| Clock | 480 MHz at the slow corner | worst setup slack +378 ps (SE) and +451 ps (DE) before placement, data pins only | `make synth` |
+| AXI read wait of an active bank | within the bounds of the specification (1,047 cycles with the output always ready, 2,498 under any output stalls) | worst 1,031 cycles with the output ready, 2,364 (SE) and 2,343 (DE) with a full queue meeting a full-rate burst, at 512 converters | `make test` (`test_corner_cases.py`) |
+| Coverage | 90% of lines and branches, every cover point hit | 100% of 2,219 lines and 982 branches after 13 exclusions, all 39 cover points hit | `make coverage` |
+| Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
+| Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +413 ps (SE) and +474 ps (DE), before placement, data pins only | `make synth` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met, see known issues | `make pnr` |
+| Gate level | netlist passes the stream test with tables, control outputs known after reset from X | SE (the eight unit netlists wired by `vhc_top`) and DE (the whole netlist), synthesized at 16 converters but not routed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gives the figures below. The table memories are macros,
-so they take nearly all of the area.
+so they take nearly all of the area. Hold at the fast corner before placement is timed
+with an ideal clock and without hold repair, which the layout flow does after the clock
+tree is built.
 
-| Build | Standard cells (sequential) | Macros | Cell area | Total area |
-|---|---|---|---|---|
-| SE | 148,792 (22,201) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,231 um^2 | 489,246 um^2 |
-| DE | 179,120 (27,413) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,339 um^2 | 721,293 um^2 |
-
-The first run missed the clock by 195 ps in the stuck-code history, where the compare
-drove the write data of all 32 history macros. The history write is now registered one
-stage later.
+| Build | Standard cells (sequential) | Macros | Cell area | Total area | Setup at WC | Hold at BC |
+|---|---|---|---|---|---|---|
+| SE | 148,089 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,185 um^2 | 489,200 um^2 | +413 ps | -4.3 ps on 53 endpoints |
+| DE | 177,799 (27,414) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,259 um^2 | 721,213 um^2 | +474 ps | -4.3 ps on 52 endpoints |
 
 ## Known issues
 
+- Layout is not complete. At 16 converters the whole block synthesizes to about 132,000
+  standard cells in SE, because most of its logic does not scale with the number of
+  converters, so `make pnr` lays it out unit by unit. The SE units synthesize to between
+  1,843 (`vhc_egress`) and 37,777 (`vhc_capture`) cells. In the runs made for this
+  release, `vhc_ingest` (5,120 cells) and `vhc_correct` (19,002 cells) reached detailed
+  routing. After global routing the flow's own report, with estimated wire parasitics
+  over both corners, gave a worst setup slack of +761 ps and +542 ps and a worst hold
+  slack of +0.02 ps and +22 ps. Detailed routing had not converged when the runs were
+  stopped (1,232 violations after the first iteration in `vhc_ingest`).
+  `vhc_table_mgr` failed detailed placement after hold repair (next item). The other SE
+  units and every DE unit were not laid out. No unit has a routed result, so there are
+  no figures of routed timing, DRC or hold to report.
+- Every port has a zero minimum delay against the ideal clock, while the flops inside a
+  unit see the propagated clock tree, so each port-to-flop path needs about one clock
+  insertion delay of hold buffering. In `vhc_correct` hold repair added 4,663 buffers
+  (25% of its cells) before hold was met, and in `vhc_table_mgr` 17,604 buffers, after
+  which detailed placement failed. Minimum port delays that include the neighbouring
+  units' clock latency would remove this, but they change the constraints and are left
+  for review.
+- The fast-corner (BC) cell libraries of the flow are of mixed releases, and the timer
+  warns that some arcs of the fast XOR cells have no match in the slow library. The hold
+  figures at BC rest on those libraries as they are.
+- The full-size synthesis figures were measured on the RTL before its last change, which
+  adds a reset to the `m_axis_tlast` and `m_axis_tuser` flops and gates `s_axi_rlast` and
+  `s_axi_rresp` with `s_axi_rvalid`.
 - The drift target is missed with `TRK_INTERVAL` 3. Each slice then gets about 8
   injection updates in 200 views, and a step of 2^-2 leaves 0.051% of a 0.5% gain step
   against the 0.01% target (`test_drift_interval_3_se` and `_de`, which stay in the
   suite as expected failures). The target is met with `TRK_INTERVAL` 1.
 - The drift target holds only with injection noise below about 20 LSB rms. The tests use
   4 LSB, and realistic shot noise would leave about 0.07% even with `TRK_INTERVAL` 1.
-- Six planted faults cannot be caught by any test, because no port shows their effect.
-  M013 (a reciprocal stage register loading while its stage is empty) and M020 (a table
-  manager value that only a refused capture could read) are waived with their reasons.
-  M001, M012 and M025 (a reset value of the flat engine's accumulator request, hidden by
-  the capture's mode select) are marked equivalent, with eqy proofs run by
-  `make mutant-proofs`. M026 (a flat sample sent again while the datapath tap is idle,
-  which repeats an identical accumulator write) has neither a proof nor a waiver, so the
-  flat capture's share of the mutants does not run in CI. Its proof would have to follow
-  the repeated write through the accumulator memories, which eqy's partitioned induction
-  does not do.
-- `bash .ci/run` took about 20 minutes on 8 cores, above the ten-minute aim. Most of it
-  is the mutant runs, each with its own Verilator build.
-- Layout (`make pnr`), coverage and formal targets do not exist yet, so the netlist
-  has had no gate-level test and no hold check.
-- The timing figures are from synthesis before placement, with the reset network
-  excluded because it is unbuffered until placement.
+- Two planted faults are waived because no port shows their effect: M013 (a reciprocal
+  stage register loading while its stage is empty) and M020 (a table manager value that
+  only a refused capture could read). M001, M012 and M025 are proved equivalent by eqy
+  (`make mutant-proofs`, outside CI).
+- An AXI read of a shadow bank waits for every write of the bank's owner, so it can wait
+  for the whole of a capture pass or a tracker walk. An AXI read of an active bank is
+  bounded only while the input keeps to the link limit.
+- Slice writes over AXI take about four cycles per beat, because each is a
+  read-modify-write.
 - The capture, tracker and bad-channel tests run at reduced size, apart from the
-  full-size throughput runs. The flat sum's saturation at 2^31 and the capture's
-  cycle-exact arm boundary are not tested.
-- If tracking is switched off during a walk, the slice shadow can keep a complete bit
-  from before while only part of it is updated, and a later software swap would make
-  that mix valid. Mark or upload the slice table before swapping it in by software.
-- In DE, the slice bit of the `COMPLETE` readback shows set 0 only.
-- Slice writes over AXI take about four cycles per beat because each is a
-  read-modify-write, and AXI reads of an active bank can wait for the whole of a view
-  streaming at full rate.
+  full-size throughput, read-wait and mask runs.
+- Line and branch counts include cycles before the first reset, when the state is
+  random, so a few points may count as hit only there. The cover points count only
+  after reset.
+- The formal proofs of the tables run in DE at 2 converters, so SE is covered only
+  through the same RTL. The FIFO proof covers the RAM-backed FIFO, not the flop-based one
+  of the AXI read buffer. The egress proof replaces the bad-channel handler by a free
+  delay whose two assumptions are proved separately. A view's trailer leaving within 161
+  cycles of entering the input FIFO, with the output always ready, is a sum of proved
+  bounds, not one proof.
