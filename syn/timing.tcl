@@ -42,6 +42,14 @@ dict for {name count} $macro_counts {
   incr macro_total $count
 }
 
+# Collect hold figures at the fast corner
+# Do this before listing setup paths, because a new min search frees the path ends found earlier.
+set hold_scene_name BC
+set hold_scene [sta::find_scene $hold_scene_name]
+set hold_wns [sta::time_sta_ui [sta::worst_slack_scene $hold_scene min]]
+set hold_tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $hold_scene min]]
+set hold_violations [sta::endpoint_violation_count min]
+
 # Collect setup figures at the slow corner
 set scene [sta::find_scene $scene_name]
 set wns [sta::time_sta_ui [sta::worst_slack_scene $scene max]]
@@ -64,13 +72,6 @@ proc logic_depth { path_end } {
   }
   return $depth
 }
-
-# Collect hold figures at the fast corner
-set hold_scene_name BC
-set hold_scene [sta::find_scene $hold_scene_name]
-set hold_wns [sta::time_sta_ui [sta::worst_slack_scene $hold_scene min]]
-set hold_tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $hold_scene min]]
-set hold_violations [sta::endpoint_violation_count min]
 
 # Write report
 set clock [get_clocks clk]
