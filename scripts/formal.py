@@ -22,6 +22,14 @@ DEFAULT_TIMEOUT = 900
 SECTION = re.compile(r"^\s*\[(?P<name>[^\]]+)\]\s*$")
 
 
+def usable_cpus() -> int:
+    """CPUs this process may run on, so that a taskset limit is respected."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return max(1, os.cpu_count() or 1)
+
+
 def read_options(sby_file: Path) -> dict[str, str]:
     """Return the [options] entries of one .sby file."""
     options = {}
@@ -103,7 +111,7 @@ def run_proof(sby_file: Path, timeout: float) -> dict[str, object]:
 def main() -> int:
     parser = argparse.ArgumentParser(description="Run every SymbiYosys proof under dv/formal.")
     parser.add_argument("names", nargs="*", help="proof names to run (default: all)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="proofs run in parallel")
+    parser.add_argument("--jobs", type=int, default=usable_cpus(), help="proofs run in parallel")
     parser.add_argument(
         "--timeout",
         type=float,
