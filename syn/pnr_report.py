@@ -106,10 +106,12 @@ def main() -> int:
         print(f"pnr_report: {args.build} {args.design}: {error}", file=sys.stderr)
         return 2
 
-    logic_cells = int(finish["std_cells"] - finish["fill_cells"] - finish["tap_cells"])
+    # The flow's standard cell count leaves out fill cells but includes tap cells
+    logic_cells = int(finish["std_cells"] - finish["tap_cells"])
     print(f"Layout of {args.design} ({args.build.upper()} build, NUM_CONV {args.num_conv})")
     print(f"  standard cells            {int(finish['std_cells']):>10} "
-          f"({logic_cells} without fill and tap cells, {int(finish['sequential'])} sequential)")
+          f"({logic_cells} without tap cells, {int(finish['sequential'])} sequential, "
+          f"{int(finish['fill_cells'])} fill cells besides)")
     print(f"  macros                    {int(finish['macros']):>10}")
     print(f"  standard cell area        {finish['std_area']:>10.1f} um^2")
     print(f"  macro area                {finish['macro_area']:>10.1f} um^2")
