@@ -66,16 +66,17 @@ Implementation checks
 ===============  ==========================================================================
 Target           What was run
 ===============  ==========================================================================
-``make synth``   Both builds at 512 converters. Setup met at WC with +413 ps (SE) and
-                 +474 ps (DE) before placement. Hold at BC before clock tree and hold
+``make synth``   Both builds at 512 converters. Setup met at WC with +593 ps (SE) and
+                 +419 ps (DE) before placement. Hold at BC before clock tree and hold
                  repair is -4.3 ps on about 50 endpoints in each build.
-``make pnr``     Not met. The whole block is about 132,000 cells at 16 converters, so
-                 it is laid out unit by unit. ``vhc_ingest`` and ``vhc_correct``
-                 reached detailed routing with setup and hold met after global
-                 routing (+761 ps and +542 ps setup, +0.02 ps and +22 ps hold, worst
-                 over WC and BC), but routing did not converge before the runs were
-                 stopped. ``vhc_table_mgr`` failed detailed placement after 17,604 hold
-                 buffers. The other units were not laid out.
+``make pnr``     Not met for the block. The whole block is about 132,000 cells at 16
+                 converters, so it is laid out unit by unit. ``vhc_ingest`` passes:
+                 every net routed, no DRC violation, setup +791 ps (WC) and +1,253 ps
+                 (BC), hold +42.5 ps (WC) and +5.5 ps (BC). ``vhc_correct`` met setup
+                 and hold after global routing but did not finish detailed routing
+                 before the runs were stopped. ``vhc_table_mgr`` failed detailed
+                 placement after 17,604 hold buffers. The other units were not laid
+                 out.
 ``make gl``      Passed on synthesized netlists at 16 converters, not on routed ones:
                  SE from the eight unit netlists, DE from the whole netlist. All 15
                  control outputs are known from the first edge in reset when started

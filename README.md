@@ -109,8 +109,8 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Coverage | 90% of lines and branches, every cover point hit | 100% of 2,219 lines and 982 branches after 13 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +413 ps (SE) and +474 ps (DE), before placement, data pins only | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met, see known issues | `make pnr` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only | `make synth` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_ingest` (table below); not met for the block, whose other units did not finish layout (see known issues) | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | SE (the eight unit netlists wired by `vhc_top`) and DE (the whole netlist), synthesized at 16 converters but not routed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gives the figures below. The table memories are macros,
@@ -120,23 +120,26 @@ tree is built.
 
 | Build | Standard cells (sequential) | Macros | Cell area | Total area | Setup at WC | Hold at BC |
 |---|---|---|---|---|---|---|
-| SE | 148,089 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,185 um^2 | 489,200 um^2 | +413 ps | -4.3 ps on 53 endpoints |
-| DE | 177,799 (27,414) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,259 um^2 | 721,213 um^2 | +474 ps | -4.3 ps on 52 endpoints |
+| SE | 149,121 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,288 um^2 | 489,303 um^2 | +593 ps | -4.3 ps on 52 endpoints |
+| DE | 178,227 (27,415) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,278 um^2 | 721,232 um^2 | +419 ps | -4.3 ps on 52 endpoints |
+
+`make pnr` of `vhc_ingest` in SE at 16 converters, the one unit whose layout finished:
+
+| Unit | Standard cells (without tap cells) | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC |
+|---|---|---|---|---|---|---|---|
+| `vhc_ingest` | 10,780 (6,795) | 6 | 43,274 um^2 | 0 | 0 of 6,977 | +791 / +1,253 ps | +42.5 / +5.5 ps |
 
 ## Known issues
 
 - Layout is not complete. At 16 converters the whole block synthesizes to about 132,000
   standard cells in SE, because most of its logic does not scale with the number of
   converters, so `make pnr` lays it out unit by unit. The SE units synthesize to between
-  1,843 (`vhc_egress`) and 37,777 (`vhc_capture`) cells. In the runs made for this
-  release, `vhc_ingest` (5,120 cells) and `vhc_correct` (19,002 cells) reached detailed
-  routing. After global routing the flow's own report, with estimated wire parasitics
-  over both corners, gave a worst setup slack of +761 ps and +542 ps and a worst hold
-  slack of +0.02 ps and +22 ps. Detailed routing had not converged when the runs were
-  stopped (1,232 violations after the first iteration in `vhc_ingest`).
-  `vhc_table_mgr` failed detailed placement after hold repair (next item). The other SE
-  units and every DE unit were not laid out. No unit has a routed result, so there are
-  no figures of routed timing, DRC or hold to report.
+  1,843 (`vhc_egress`) and 37,777 (`vhc_capture`) cells. Of the runs made for this
+  release only `vhc_ingest` finished, and it passes (table below). `vhc_correct` (19,002
+  cells) met setup and hold after global routing (+542 ps and +22 ps, worst over both
+  corners, from the flow's own report) but was still in detailed routing when the runs
+  were stopped. `vhc_table_mgr` failed detailed placement after hold repair (next item).
+  The other SE units and every DE unit were not laid out.
 - Every port has a zero minimum delay against the ideal clock, while the flops inside a
   unit see the propagated clock tree, so each port-to-flop path needs about one clock
   insertion delay of hold buffering. In `vhc_correct` hold repair added 4,663 buffers
@@ -147,9 +150,6 @@ tree is built.
 - The fast-corner (BC) cell libraries of the flow are of mixed releases, and the timer
   warns that some arcs of the fast XOR cells have no match in the slow library. The hold
   figures at BC rest on those libraries as they are.
-- The full-size synthesis figures were measured on the RTL before its last change, which
-  adds a reset to the `m_axis_tlast` and `m_axis_tuser` flops and gates `s_axi_rlast` and
-  `s_axi_rresp` with `s_axi_rvalid`.
 - The drift target is missed with `TRK_INTERVAL` 3. Each slice then gets about 8
   injection updates in 200 views, and a step of 2^-2 leaves 0.051% of a 0.5% gain step
   against the 0.01% target (`test_drift_interval_3_se` and `_de`, which stay in the
