@@ -77,8 +77,9 @@ Target           What was run
                  before the runs were stopped. ``vhc_table_mgr`` failed detailed
                  placement after 17,604 hold buffers. The other units were not laid
                  out.
-``make gl``      Passed on synthesized netlists at 16 converters, not on routed ones:
-                 SE from the eight unit netlists, DE from the whole netlist. All 15
+``make gl``      Passed on synthesized netlists at 16 converters: SE from the eight
+                 unit netlists, DE from the whole netlist. SE passed again with the
+                 routed ``vhc_ingest`` in place of its synthesized netlist. All 15
                  control outputs are known from the first edge in reset when started
                  from X, and two streamed views match the model sample for sample.
 ===============  ==========================================================================

@@ -111,7 +111,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only | `make synth` |
 | Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_ingest` (table below); not met for the block, whose other units did not finish layout (see known issues) | `make pnr` |
-| Gate level | netlist passes the stream test with tables, control outputs known after reset from X | SE (the eight unit netlists wired by `vhc_top`) and DE (the whole netlist), synthesized at 16 converters but not routed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
+| Gate level | netlist passes the stream test with tables, control outputs known after reset from X | SE (the eight unit netlists wired by `vhc_top`) and DE (the whole netlist), synthesized at 16 converters, and SE again with the routed `vhc_ingest` in place of its synthesized netlist: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gives the figures below. The table memories are macros,
 so they take nearly all of the area. Hold at the fast corner before placement is timed
