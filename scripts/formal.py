@@ -14,20 +14,14 @@ import sys
 import time
 from pathlib import Path
 
+from mutants import usable_cpus
+
 REPO_DIR = Path(__file__).resolve().parents[1]
 PROOF_DIR = REPO_DIR / "dv" / "formal"
 WORK_DIR = REPO_DIR / "build" / "formal"
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc"]
 DEFAULT_TIMEOUT = 900
 SECTION = re.compile(r"^\s*\[(?P<name>[^\]]+)\]\s*$")
-
-
-def usable_cpus() -> int:
-    """CPUs this process may run on, so that a taskset limit is respected."""
-    try:
-        return max(1, len(os.sched_getaffinity(0)))
-    except AttributeError:
-        return max(1, os.cpu_count() or 1)
 
 
 def read_options(sby_file: Path) -> dict[str, str]:
