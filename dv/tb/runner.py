@@ -89,6 +89,8 @@ class SimConfig:
     """One Verilator build.
 
     A top-level configuration takes build (se or de) and num_conv and reads rtl/vhc_<build>.f.
+    The projection compressor is the build pc: it reads rtl/vhc_pc.f with top vhc_pc_top and the
+    checkers of rtl/chk_pc.f, and takes no num_conv.
     A unit configuration names its top and its RTL files (relative to rtl/) instead, and can
     name the checker files (relative to rtl/chk/) it needs in place of the whole rtl/chk.f.
     """
@@ -105,14 +107,20 @@ class SimConfig:
     waves: bool = False
 
     @property
+    def compressor(self) -> bool:
+        return self.build == "pc"
+
+    @property
     def toplevel(self) -> str:
-        return self.top or f"vhc_{self.build}"
+        if self.top:
+            return self.top
+        return "vhc_pc_top" if self.compressor else f"vhc_{self.build}"
 
     @property
     def config_name(self) -> str:
         if self.name:
             return self.name
-        parts = [self.build, f"c{self.num_conv}"]
+        parts = [self.build] if self.compressor else [self.build, f"c{self.num_conv}"]
         parts += [f"{key}{value}".lower() for key, value in sorted(self.defines.items())]
         if not self.checkers:
             parts.append("nochk")
@@ -120,7 +128,7 @@ class SimConfig:
 
     def all_parameters(self) -> dict[str, object]:
         params = dict(self.parameters)
-        if self.rtl_files is None:
+        if self.rtl_files is None and not self.compressor:
             params.setdefault("NUM_CONV", self.num_conv)
         return params
 
@@ -132,7 +140,7 @@ class SimConfig:
         if isinstance(self.checkers, tuple):
             checkers = [rtl_dir() / "chk" / name for name in self.checkers]
         elif self.checkers:
-            checkers = read_filelist(rtl_dir() / "chk.f")
+            checkers = read_filelist(rtl_dir() / ("chk_pc.f" if self.compressor else "chk.f"))
         else:
             checkers = []
         testbench = [REPO_DIR / name for name in self.tb_files]
