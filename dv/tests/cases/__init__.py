@@ -1,0 +1,1 @@
+"""Test inputs written by the project."""
