@@ -406,6 +406,8 @@ class PcStreamModel:
         """Apply a completed register write to headers accepted after this call.
 
         A ROW_LEN outside 2 to MAX_ROW_LEN is refused and kept, and the call then returns False.
+        A header accepted in the cycle in which the write completes keeps the old values, so
+        call beat() for it first.
         """
         accepted = True
         if row_len is not None:
