@@ -277,6 +277,10 @@ block is chosen in this order:
    least cost, the lowest code wins, so RAW is chosen only when it is cheaper than every
    Rice option.
 
+Rice 23 is never chosen by this rule, although a decoder must accept it. When every m of
+a block is below 2^23, Rice 22 costs no more than Rice 23 and has the lower code, and
+when any m is 2^23 or more, RAW costs less than Rice 23.
+
 Side fields
 ~~~~~~~~~~~
 
