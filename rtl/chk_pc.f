@@ -1,0 +1,6 @@
+rtl/chk/vhc_ram_1r1w_chk.sv
+rtl/chk/vhc_pc_egress_chk.sv
+rtl/chk/vhc_pc_ctrl_chk.sv
+rtl/chk/vhc_pc_bind_common.sv
+rtl/chk/vhc_pc_bind_egress.sv
+rtl/chk/vhc_pc_bind_ctrl.sv
