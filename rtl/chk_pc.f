@@ -3,6 +3,7 @@ rtl/chk/vhc_pc_frame_chk.sv
 rtl/chk/vhc_pc_predict_chk.sv
 rtl/chk/vhc_pc_code_chk.sv
 rtl/chk/vhc_pc_pack_chk.sv
+rtl/chk/vhc_pc_select_chk.sv
 rtl/chk/vhc_pc_egress_chk.sv
 rtl/chk/vhc_pc_ctrl_chk.sv
 rtl/chk/vhc_pc_bind_common.sv
@@ -10,5 +11,6 @@ rtl/chk/vhc_pc_bind_frame.sv
 rtl/chk/vhc_pc_bind_predict.sv
 rtl/chk/vhc_pc_bind_code.sv
 rtl/chk/vhc_pc_bind_pack.sv
+rtl/chk/vhc_pc_bind_select.sv
 rtl/chk/vhc_pc_bind_egress.sv
 rtl/chk/vhc_pc_bind_ctrl.sv

@@ -4,6 +4,8 @@ rtl/vhc_ram_1r1w.sv
 rtl/vhc_crc32.sv
 rtl/vhc_pc_frame.sv
 rtl/vhc_pc_predict.sv
+rtl/vhc_pc_select_cost.sv
+rtl/vhc_pc_select_ring.sv
 rtl/vhc_pc_select.sv
 rtl/vhc_pc_code.sv
 rtl/vhc_pc_pack.sv

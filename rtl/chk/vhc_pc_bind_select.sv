@@ -1,0 +1,24 @@
+// Bind option selection checker
+
+bind vhc_pc_select_ring vhc_pc_select_chk #(
+    .QUEUE_COUNT_W(QUEUE_COUNT_W)
+) u_vhc_pc_select_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .predict_select_valid  (predict_select_valid),
+    .predict_select_item   (predict_select_item),
+    .cost_ring_option_valid(cost_ring_option_valid),
+    .cost_ring_option      (cost_ring_option),
+    .cost_ring_block_short (cost_ring_block_short),
+    .cost_ring_short_len   (cost_ring_short_len),
+    .cost_ring_side_same   (cost_ring_side_same),
+    .select_code_valid     (select_code_valid),
+    .select_code_item      (select_code_item),
+    .ring_write            (ring_write),
+    .ring_read             (ring_read),
+    .ring_count            (ring_count),
+    .ring_head_sample      (ring_head_sample),
+    .queue_push            (queue_push),
+    .queue_pop             (queue_pop),
+    .queue_count           (queue_count)
+);
