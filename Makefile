@@ -2,7 +2,9 @@
 
 PYTHON ?= python3
 BUILDS ?= se de
+CHECK_BUILDS ?= $(BUILDS) pc
 ELAB_NUM_CONV ?= 4 512
+ELAB_MAX_ROW_LEN ?= 256 4095
 TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)
 PYTEST_ARGS ?=
 MUTANT_ARGS ?=
@@ -19,7 +21,7 @@ GL_ARGS ?=
 .PHONY: lint test coverage elab formal mutants mutant-proofs synth pnr gl clean
 
 lint:
-	VHC_BUILDS="$(BUILDS)" scripts/lint.sh
+	VHC_BUILDS="$(CHECK_BUILDS)" scripts/lint.sh
 
 test:
 	$(PYTHON) -m pytest -v -p no:cacheprovider -n $(TEST_JOBS) $(PYTEST_ARGS) dv
@@ -28,7 +30,8 @@ coverage:
 	$(PYTHON) scripts/coverage.py
 
 elab:
-	VHC_BUILDS="$(BUILDS)" VHC_ELAB_NUM_CONV="$(ELAB_NUM_CONV)" scripts/elab.sh
+	VHC_BUILDS="$(CHECK_BUILDS)" VHC_ELAB_NUM_CONV="$(ELAB_NUM_CONV)" VHC_ELAB_MAX_ROW_LEN="$(ELAB_MAX_ROW_LEN)" \
+	  scripts/elab.sh
 
 formal:
 	$(PYTHON) scripts/formal.py $(FORMAL_ARGS)

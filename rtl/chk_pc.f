@@ -6,6 +6,7 @@ rtl/chk/vhc_pc_pack_chk.sv
 rtl/chk/vhc_pc_select_chk.sv
 rtl/chk/vhc_pc_egress_chk.sv
 rtl/chk/vhc_pc_ctrl_chk.sv
+rtl/chk/vhc_pc_top_chk.sv
 rtl/chk/vhc_pc_bind_common.sv
 rtl/chk/vhc_pc_bind_frame.sv
 rtl/chk/vhc_pc_bind_predict.sv
@@ -14,3 +15,4 @@ rtl/chk/vhc_pc_bind_pack.sv
 rtl/chk/vhc_pc_bind_select.sv
 rtl/chk/vhc_pc_bind_egress.sv
 rtl/chk/vhc_pc_bind_ctrl.sv
+rtl/chk/vhc_pc_bind_top.sv

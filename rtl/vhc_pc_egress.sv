@@ -301,9 +301,18 @@ module vhc_pc_egress
     end
   end
 
-  // Report events and state
-  assign egress_ctrl_event_word_out = axis_handshake;
-  assign egress_ctrl_event_packet_out = axis_handshake && m_axis_tlast;
+  // Report events one cycle after the handshake, as every unit does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_ctrl_event_word_out   <= 1'b0;
+      egress_ctrl_event_packet_out <= 1'b0;
+    end else begin
+      egress_ctrl_event_word_out   <= axis_handshake;
+      egress_ctrl_event_packet_out <= axis_handshake && m_axis_tlast;
+    end
+  end
+
+  // Report state
   assign egress_ctrl_empty = !skid_valid && bypass_open && (prefetch_count == '0) && !m_axis_tvalid;
 
 endmodule

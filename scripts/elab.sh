@@ -60,12 +60,20 @@ if ! command -v yosys > /dev/null; then
   exit 1
 fi
 
-# Elaborate a list given as FILELIST TOP [NAME=VALUE...], or every build at each NUM_CONV
+# Elaborate a list given as FILELIST TOP [NAME=VALUE...], or every build at each NUM_CONV, and
+# the compressor at each MAX_ROW_LEN
 failures=()
 if [[ $# -ge 2 ]]; then
   elab_one "$@" || failures+=("$*")
 else
-  for build in ${VHC_BUILDS:-se de}; do
+  for build in ${VHC_BUILDS:-se de pc}; do
+    if [[ $build == pc ]]; then
+      for max_row_len in ${VHC_ELAB_MAX_ROW_LEN:-256 4095}; do
+        elab_one rtl/vhc_pc.f vhc_pc_top "MAX_ROW_LEN=$max_row_len" ||
+          failures+=("vhc_pc_top MAX_ROW_LEN=$max_row_len")
+      done
+      continue
+    fi
     for num_conv in ${VHC_ELAB_NUM_CONV:-4 512}; do
       elab_one "rtl/vhc_$build.f" "vhc_$build" "NUM_CONV=$num_conv" || failures+=("vhc_$build NUM_CONV=$num_conv")
     done

@@ -5,7 +5,17 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 waivers=scripts/verilator.vlt
-checkers=${VHC_LINT_CHECKERS:-rtl/chk.f}
+
+# Pick the checker list that goes with a file list
+checkers_for() {
+  if [[ -n ${VHC_LINT_CHECKERS:-} ]]; then
+    echo "$VHC_LINT_CHECKERS"
+  elif [[ $1 == rtl/vhc_pc.f ]]; then
+    echo rtl/chk_pc.f
+  else
+    echo rtl/chk.f
+  fi
+}
 
 # Fail on a missing list or listed file
 check_list() {
@@ -42,6 +52,8 @@ lint_list() {
   shift 2
   local params=("$@")
   local name="$top${params[*]:+ ${params[*]}}"
+  local checkers
+  checkers=$(checkers_for "$list")
 
   echo "lint: $list top $name"
   if ! check_list "$list" || ! check_list "$checkers"; then
@@ -76,8 +88,12 @@ done
 if [[ $# -ge 2 ]]; then
   lint_list "$@"
 else
-  for build in ${VHC_BUILDS:-se de}; do
-    lint_list "rtl/vhc_$build.f" "vhc_$build"
+  for build in ${VHC_BUILDS:-se de pc}; do
+    if [[ $build == pc ]]; then
+      lint_list rtl/vhc_pc.f vhc_pc_top
+    else
+      lint_list "rtl/vhc_$build.f" "vhc_$build"
+    fi
   done
 fi
 

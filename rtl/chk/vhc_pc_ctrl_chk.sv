@@ -53,6 +53,11 @@ module vhc_pc_ctrl_chk
 
   assign checks_off = !rst_n || !reset_seen;
 
+  // Add one event to a count, saturating at all ones
+  function automatic logic [COUNT_W-1:0] count_step(logic [COUNT_W-1:0] count, logic counted);
+    return (counted && count != '1) ? count + 1'b1 : count;
+  endfunction
+
   // Zero-extend a count to the bus width
   function automatic logic [PC_APB_DATA_W-1:0] widen_count(logic [COUNT_W-1:0] count);
     logic [PC_APB_DATA_W-1:0] wide;
@@ -103,11 +108,15 @@ module vhc_pc_ctrl_chk
   end
 
   // Keep two cycles of events and clears
-  logic [              1:0] reset_history;
-  logic                     history_valid;
-  logic [PC_NUM_EVENTS-1:0] events_q1;
-  logic [PC_NUM_EVENTS-1:0] events_q2;
-  logic [PC_NUM_EVENTS-1:0] count_clear_q1;
+  logic [              1:0]              reset_history;
+  logic                                  history_valid;
+  logic [PC_NUM_EVENTS-1:0]              events_q1;
+  logic [PC_NUM_EVENTS-1:0]              events_q2;
+  logic [PC_NUM_EVENTS-1:0]              count_clear_q1;
+  logic [PC_NUM_EVENTS-1:0]              count_clear_q2;
+  logic [PC_NUM_EVENTS-1:0]              counted_q2;
+  logic [PC_NUM_EVENTS-1:0][COUNT_W-1:0] counts_q1;
+  logic [PC_NUM_EVENTS-1:0]              irq_status_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +132,14 @@ module vhc_pc_ctrl_chk
     events_q1      <= unit_ctrl_events;
     events_q2      <= events_q1;
     count_clear_q1 <= count_clear;
+    count_clear_q2 <= count_clear_q1;
+    counts_q1      <= counter_counts;
   end
+
+  // Events arrive one cycle after they occur at the ports, so a clear also takes the events that
+  // arrive with it and, for the counters, the cycle before.
+  assign counted_q2 = events_q2 & ~count_clear_q2;
+  assign irq_status_expected = (irq_status | unit_ctrl_events) & ~clear_mask;
 
   // Outputs known out of reset
   outputs_known :
@@ -246,7 +262,7 @@ module vhc_pc_ctrl_chk
   // Interrupt status follows events and clears, and irq follows the status
   irq_status_next :
   assert property (@(posedge clk) disable iff (checks_off) irq_status == $past(
-      (irq_status & ~clear_mask) | unit_ctrl_events
+      irq_status_expected
   ));
 
   irq_follows :
@@ -262,11 +278,9 @@ module vhc_pc_ctrl_chk
     count_exact :
     assert property (@(posedge clk) disable iff (checks_off)
         history_valid && !count_clear_q1[i]
-        |-> counter_counts[i] == $past(
-        counter_counts[i]
-    ) + COUNT_W'(events_q2[i] && $past(
-        counter_counts[i]
-    ) != '1));
+        |-> counter_counts[i] == count_step(
+        counts_q1[i], counted_q2[i]
+    ));
 
     count_read :
     assert property (@(posedge clk) disable iff (checks_off)

@@ -173,14 +173,16 @@ module vhc_pc_egress_chk
   assert property (@(posedge clk) disable iff (checks_off)
       returned_total + TOTAL_W'(egress_frame_credit_return) == released_total - held);
 
-  // Events follow handshakes
+  // Events follow handshakes by one cycle
   word_out_per_handshake :
-  assert property (@(posedge clk) disable iff (checks_off)
-      egress_ctrl_event_word_out == axis_handshake);
+  assert property (@(posedge clk) disable iff (checks_off) egress_ctrl_event_word_out == $past(
+      axis_handshake
+  ));
 
   packet_out_per_last :
-  assert property (@(posedge clk) disable iff (checks_off)
-      egress_ctrl_event_packet_out == (axis_handshake && m_axis_tlast));
+  assert property (@(posedge clk) disable iff (checks_off) egress_ctrl_event_packet_out == $past(
+      axis_handshake && m_axis_tlast
+  ));
 
   // Interesting cases
   three_words_cover :

@@ -1,0 +1,110 @@
+/* Vihren-CAL projection compressor register map */
+
+#ifndef VHC_PC_REGS_H
+#define VHC_PC_REGS_H
+
+/* Register offsets are byte offsets on the APB4 port. Field masks are given in place. */
+
+/* Identification */
+#define VHC_PC_ID_OFFSET 0x000u
+#define VHC_PC_ID_RESET 0x56485001u
+#define VHC_PC_ID_SHIFT 0
+#define VHC_PC_ID_MASK 0xFFFFFFFFu
+
+#define VHC_PC_BUILD_OFFSET 0x004u
+#define VHC_PC_BUILD_MAX_ROW_LEN_SHIFT 0
+#define VHC_PC_BUILD_MAX_ROW_LEN_MASK 0x00000FFFu
+#define VHC_PC_BUILD_COUNT_W_SHIFT 16
+#define VHC_PC_BUILD_COUNT_W_MASK 0x003F0000u
+
+/* View settings, taken when a header is accepted */
+#define VHC_PC_CTRL_OFFSET 0x008u
+#define VHC_PC_CTRL_RESET 0x00000000u
+#define VHC_PC_CTRL_ENABLE_SHIFT 0
+#define VHC_PC_CTRL_ENABLE_MASK 0x00000001u
+#define VHC_PC_CTRL_FORCE_RAW_SHIFT 1
+#define VHC_PC_CTRL_FORCE_RAW_MASK 0x00000002u
+
+/* A write outside VHC_PC_ROW_LEN_MIN to MAX_ROW_LEN (BUILD) is refused with pslverr */
+#define VHC_PC_ROW_LEN_OFFSET 0x00Cu
+#define VHC_PC_ROW_LEN_RESET 0x00000080u
+#define VHC_PC_ROW_LEN_SHIFT 0
+#define VHC_PC_ROW_LEN_MASK 0x00000FFFu
+#define VHC_PC_ROW_LEN_MIN 2u
+
+#define VHC_PC_STATUS_OFFSET 0x010u
+#define VHC_PC_STATUS_RESET 0x0000000Cu
+#define VHC_PC_STATUS_VIEW_OPEN_SHIFT 0
+#define VHC_PC_STATUS_VIEW_OPEN_MASK 0x00000001u
+#define VHC_PC_STATUS_DROPPING_SHIFT 1
+#define VHC_PC_STATUS_DROPPING_MASK 0x00000002u
+#define VHC_PC_STATUS_OUTPUT_EMPTY_SHIFT 2
+#define VHC_PC_STATUS_OUTPUT_EMPTY_MASK 0x00000004u
+#define VHC_PC_STATUS_IDLE_SHIFT 3
+#define VHC_PC_STATUS_IDLE_MASK 0x00000008u
+
+/* Interrupts, one bit per event (see VHC_PC_EVT_*), status cleared by writing 1 */
+#define VHC_PC_IRQ_STATUS_OFFSET 0x100u
+#define VHC_PC_IRQ_STATUS_RESET 0x00000000u
+#define VHC_PC_IRQ_STATUS_SHIFT 0
+#define VHC_PC_IRQ_STATUS_MASK 0x00000FFFu
+
+#define VHC_PC_IRQ_ENABLE_OFFSET 0x104u
+#define VHC_PC_IRQ_ENABLE_RESET 0x00000000u
+#define VHC_PC_IRQ_ENABLE_SHIFT 0
+#define VHC_PC_IRQ_ENABLE_MASK 0x00000FFFu
+
+/* Saturating event counters at 0x200 + 4 i for event i, each cleared by any write */
+/* The counters are COUNT_W bits wide (BUILD), 32 in the product. */
+#define VHC_PC_COUNT_0_OFFSET 0x200u
+#define VHC_PC_COUNT_1_OFFSET 0x204u
+#define VHC_PC_COUNT_2_OFFSET 0x208u
+#define VHC_PC_COUNT_3_OFFSET 0x20Cu
+#define VHC_PC_COUNT_4_OFFSET 0x210u
+#define VHC_PC_COUNT_5_OFFSET 0x214u
+#define VHC_PC_COUNT_6_OFFSET 0x218u
+#define VHC_PC_COUNT_7_OFFSET 0x21Cu
+#define VHC_PC_COUNT_8_OFFSET 0x220u
+#define VHC_PC_COUNT_9_OFFSET 0x224u
+#define VHC_PC_COUNT_10_OFFSET 0x228u
+#define VHC_PC_COUNT_11_OFFSET 0x22Cu
+#define VHC_PC_COUNT_STRIDE 4u
+#define VHC_PC_COUNT_OFFSET(event) (VHC_PC_COUNT_0_OFFSET + VHC_PC_COUNT_STRIDE * (unsigned)(event))
+#define VHC_PC_COUNT_RESET 0x00000000u
+#define VHC_PC_COUNT_SHIFT 0
+#define VHC_PC_COUNT_MASK 0xFFFFFFFFu
+
+/* Events */
+#define VHC_PC_NUM_EVENTS 12
+#define VHC_PC_EVT_VIEW_IN 0
+#define VHC_PC_EVT_PACKET_OUT 1
+#define VHC_PC_EVT_VIEW_DROPPED 2
+#define VHC_PC_EVT_NO_TRAILER 3
+#define VHC_PC_EVT_LONG 4
+#define VHC_PC_EVT_ORPHAN 5
+#define VHC_PC_EVT_SAMPLE_IN 6
+#define VHC_PC_EVT_WORD_OUT 7
+#define VHC_PC_EVT_ESCAPE 8
+#define VHC_PC_EVT_BLOCK_ZERO 9
+#define VHC_PC_EVT_BLOCK_RAW 10
+#define VHC_PC_EVT_BLOCK_RICE 11
+
+/* Packet header word, the first 64-bit word of a packet */
+#define VHC_PC_PKT_SYNC 0x5CA7u
+#define VHC_PC_PKT_VERSION 1u
+#define VHC_PC_PKT_SYNC_SHIFT 48
+#define VHC_PC_PKT_SYNC_MASK 0xFFFF000000000000ull
+#define VHC_PC_PKT_VERSION_SHIFT 44
+#define VHC_PC_PKT_VERSION_MASK 0x0000F00000000000ull
+#define VHC_PC_PKT_ROW_LEN_SHIFT 32
+#define VHC_PC_PKT_ROW_LEN_MASK 0x00000FFF00000000ull
+#define VHC_PC_PKT_HEADER_SHIFT 0
+#define VHC_PC_PKT_HEADER_MASK 0x00000000FFFFFFFFull
+
+/* Packet final word, the last 64-bit word of a packet */
+#define VHC_PC_PKT_TRAILER_SHIFT 32
+#define VHC_PC_PKT_TRAILER_MASK 0xFFFFFFFF00000000ull
+#define VHC_PC_PKT_CRC_SHIFT 0
+#define VHC_PC_PKT_CRC_MASK 0x00000000FFFFFFFFull
+
+#endif /* VHC_PC_REGS_H */
