@@ -145,13 +145,13 @@ which is decided when its header is accepted. The rules below give every case.
        taken for the view.
    * - Header, inside a view
      - Closes the open view as unterminated (NO_TRAILER), then opens the new view as
-       above. ``s_axis_tready`` is low for at least one cycle before the header is
-       accepted.
+       above. ``s_axis_tready`` is low for at least one cycle after the header's
+       handshake while the block inserts the closing.
    * - Sample, inside a view, with fewer than 65,535 samples so far
      - Becomes the view's next sample (SAMPLE_IN in a compressed view).
    * - Sample, inside a view, with 65,535 samples so far
-     - Closes the view as unterminated and overlong (LONG), with ``s_axis_tready`` low
-       for at least one cycle, and is then dropped as an orphan.
+     - Closes the view as unterminated and overlong (LONG) and is dropped as an orphan.
+       ``s_axis_tready`` is low for at least one cycle after its handshake.
    * - Trailer, inside a view
      - Closes the view. Its word becomes the packet's trailer word.
    * - Sample or trailer, outside a view
@@ -386,8 +386,10 @@ block reserves room in its output buffer as it accepts each beat: one word for a
 or a sample, and three for a trailer. The bound above shows that a view never needs more
 than it has reserved. A header that closes an open view reserves three words for the
 closing and one for itself. ``s_axis_tready`` is high only while the free room covers
-every reservation that is still in flight, and a reservation is given back as the
-view's words are written. A long output stall therefore stops the input and loses
+every reservation that is still in flight and the largest one a beat can make, and a
+reservation is given back as the view's words are written. Because ``s_axis_tready`` is
+decided before the beat is seen, a header that closes a view is accepted first, and
+``s_axis_tready`` is then low while the closing and the header are passed on. A long output stall therefore stops the input and loses
 nothing. The output buffer holds 128 words and one more word in transit.
 
 While the output is ready in at least 90% of cycles, at random, the block accepts one
@@ -476,12 +478,11 @@ Meeting                                            Outcome
 ``ROW_LEN``, ``CTRL.FORCE_RAW`` or ``CTRL.ENABLE``  The header keeps the old value. A
 written in the cycle of a header's handshake       header in any later cycle takes the
                                                    new one.
-A header closes an open view while the output      ``s_axis_tready`` stays low until
-stalls                                             there is room for the closing (three
-                                                   words), then for the header (one
-                                                   word). Nothing is lost.
-A sample beyond the limit while the output stalls  As above, then the sample is an
-                                                   orphan.
+A header closes an open view while the output      The header is accepted when
+stalls                                             ``s_axis_tready`` is high. Ready then
+                                                   stays low until there is room for the
+                                                   header's own word. Nothing is lost.
+A sample beyond the limit while the output stalls  As above. The sample is an orphan.
 A counter written in the cycle of its event        Cleared, then counts the event: 1
 An interrupt status bit cleared in the cycle of    The bit stays set
 its event

@@ -13,7 +13,10 @@ VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
 VHC_SET_UNITS = ingest correct table_mgr capture tracker ctrl
 
 export PLATFORM = asap7
-ifeq ($(strip $(VHC_UNIT)),)
+ifeq ($(VHC_BUILD),pc)
+# The projection compressor has its own top and no converter count
+export DESIGN_NAME = vhc_pc_top
+else ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_$(VHC_BUILD)
 export VERILOG_TOP_PARAMS = NUM_CONV $(VHC_NUM_CONV)
 else
