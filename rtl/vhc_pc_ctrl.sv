@@ -218,10 +218,7 @@ module vhc_pc_ctrl
   end
 
   // Set interrupt status from events, clear on write of 1
-  // Every unit registers its event pulses, so an event arrives here one cycle after the cycle
-  // in which it occurred at the ports. The clearing write therefore also clears the event that
-  // arrives with it, and an event at the ports in the cycle of the write, which arrives one
-  // cycle later, sets its bit again.
+  // An event that arrives in the cycle of the clearing write sets its bit again.
   assign irq_clear = (write_valid_s1 && write_addr_s1 == PC_REG_IRQ_STATUS) ?
       write_data_s1[PC_NUM_EVENTS-1:0] : '0;
 
@@ -229,7 +226,7 @@ module vhc_pc_ctrl
     if (!rst_n) begin
       irq_status_q <= '0;
     end else begin
-      irq_status_q <= (irq_status_q | unit_ctrl_events) & ~irq_clear;
+      irq_status_q <= (irq_status_q & ~irq_clear) | unit_ctrl_events;
     end
   end
 
@@ -253,17 +250,17 @@ module vhc_pc_ctrl
   end
 
   // Register the events ahead of the counter adders
-  // A clear drops the events that arrive with it and the cycle before, which occurred at the
-  // ports before the write. An event at the ports in the cycle of the write is counted after it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_s1 <= '0;
     end else begin
-      events_s1 <= unit_ctrl_events & ~counter_clear;
+      events_s1 <= unit_ctrl_events;
     end
   end
 
   // Count and saturate
+  // A clear drops the registered event of the cycle before the write, so an event that arrives
+  // in the cycle of the clearing write is the first one counted after it.
   for (genvar i = 0; i < PC_NUM_EVENTS; i++) begin : g_count
     logic [COUNT_W-1:0] count_q;
 

@@ -113,8 +113,6 @@ module vhc_pc_ctrl_chk
   logic [PC_NUM_EVENTS-1:0]              events_q1;
   logic [PC_NUM_EVENTS-1:0]              events_q2;
   logic [PC_NUM_EVENTS-1:0]              count_clear_q1;
-  logic [PC_NUM_EVENTS-1:0]              count_clear_q2;
-  logic [PC_NUM_EVENTS-1:0]              counted_q2;
   logic [PC_NUM_EVENTS-1:0][COUNT_W-1:0] counts_q1;
   logic [PC_NUM_EVENTS-1:0]              irq_status_expected;
 
@@ -132,14 +130,11 @@ module vhc_pc_ctrl_chk
     events_q1      <= unit_ctrl_events;
     events_q2      <= events_q1;
     count_clear_q1 <= count_clear;
-    count_clear_q2 <= count_clear_q1;
     counts_q1      <= counter_counts;
   end
 
-  // Events arrive one cycle after they occur at the ports, so a clear also takes the events that
-  // arrive with it and, for the counters, the cycle before.
-  assign counted_q2 = events_q2 & ~count_clear_q2;
-  assign irq_status_expected = (irq_status | unit_ctrl_events) & ~clear_mask;
+  // An event that arrives with a clear survives it
+  assign irq_status_expected = (irq_status & ~clear_mask) | unit_ctrl_events;
 
   // Outputs known out of reset
   outputs_known :
@@ -279,7 +274,7 @@ module vhc_pc_ctrl_chk
     assert property (@(posedge clk) disable iff (checks_off)
         history_valid && !count_clear_q1[i]
         |-> counter_counts[i] == count_step(
-        counts_q1[i], counted_q2[i]
+        counts_q1[i], events_q2[i]
     ));
 
     count_read :
