@@ -18,13 +18,14 @@ MODULE = Path(__file__).stem
 PC = SimConfig(build="pc")
 
 ROW_LEN = 128
-CLASS_VIEW_SIZES = (200, 333, 512)
+CLASS_VIEW_SIZES = (1, 16, 200, 333, 512)
 RATIO_VIEWS = 4
 RATIO_VIEW_SAMPLES = 2048
-THROUGHPUT_BEATS = 24_000
+THROUGHPUT_BEATS = 40_000
 THROUGHPUT_MAX_VIEW = 600
 LATENCY_LIMIT = 100
-LATENCY_VIEWS = 160
+LATENCY_VIEWS = 240
+TINY_VIEWS = 200
 SIZES = (0, 1, 15, 16, 17, 32_768)
 RESULTS_FILE = "pc_stream_results.json"
 
@@ -200,12 +201,16 @@ async def stream_latency(dut):
     env = await started(dut, gaps=GapPattern("random", seed="latency_gaps", probability=0.3))
     await env.configure(enable=True)
 
-    # Views of every class and size, some with the trailer thousands of cycles after the last sample
+    # Views of every class and size, some with the trailer thousands of cycles after the last
+    # sample and a short last block of 1 to 15 samples
     names = list(pc_data.DATA_CLASSES)
     for number in range(LATENCY_VIEWS):
+        delay = 0
         count = int(env.rng.integers(0, 200))
+        if number % 40 == 7:
+            delay = 3000
+            count = 16 * (number // 40) + 1 + (3 * (number // 40)) % 15
         samples = class_samples(env, names[number % len(names)], number, count)
-        delay = 3000 if number % 40 == 7 else 0
         env.send_view(env.next_header(), samples, random_trailer(env), trailer_delay=delay)
     await env.wait_idle()
 
@@ -225,6 +230,22 @@ async def stream_latency(dut):
     save_results("latency", {"views": int(latency.size), "worst": worst, "mean": float(latency.mean())})
     assert latency.size == LATENCY_VIEWS + 40
     assert worst <= LATENCY_LIMIT, f"worst latency {worst} cycles"
+
+
+@cocotb.test()
+async def stream_tiny_views(dut):
+    """Views of 0 and 1 samples back to back, with the output always ready and then stalling."""
+    env = await started(dut)
+    await env.configure(enable=True)
+    for ready in (ReadyPattern("always"), ReadyPattern("random", seed="tiny_ready", probability=0.3)):
+        env.set_ready(ready)
+        for number in range(TINY_VIEWS):
+            count = int(env.rng.integers(0, 2))
+            env.send_view(env.next_header(), class_samples(env, "white_noise", number, count), random_trailer(env))
+        await env.wait_idle()
+        env.log.info(f"stream: {env.scoreboard.checked} tiny views out, {env.input_stalls()} input stall cycles")
+    await env.finish()
+    assert env.scoreboard.checked == 2 * TINY_VIEWS
 
 
 # Geometry and view sizes
@@ -372,6 +393,10 @@ def test_pc_stream_long_stalls():
 
 def test_pc_stream_latency():
     run_test(PC, MODULE, "stream_latency", seed="pc_latency")
+
+
+def test_pc_stream_tiny_views():
+    run_test(PC, MODULE, "stream_tiny_views", seed="pc_tiny_views")
 
 
 def test_pc_stream_row_lengths():
