@@ -107,6 +107,9 @@ def record_accepts(env: PcEnv) -> None:
     """Keep the handshake cycle and kind of every accepted beat in env.accept_cycles and env.accept_kinds."""
     env.accept_cycles = []
     env.accept_kinds = []
+    if getattr(env, "recording_accepts", False):
+        return
+    env.recording_accepts = True
     accept = env.source.on_accept
 
     def on_accept(data, user, last, cycle):
