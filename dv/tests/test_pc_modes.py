@@ -235,18 +235,19 @@ async def closing_headers(env: PcEnv, stall: bool) -> None:
         env.send_view(env.next_header(), samples_for(env, f"closed{number}", count), trailer)
     await env.wait_idle(timeout=STALL_CYCLES + 50_000)
 
-    # Each closing header waits at least one cycle after the beat before it
+    # Input ready is low for at least one cycle after each closing header's handshake
     cycles = env.accept_cycles[first:]
     kinds = env.accept_kinds[first:]
-    for index in range(1, len(cycles)):
-        if kinds[index] == "header":
-            stalls = [cycle - cycles[index] for cycle in env.source.stall_cycles if abs(cycle - cycles[index]) < 4]
-            check(
-                env,
-                cycles[index] - cycles[index - 1] >= 2,
-                f"closing header taken {cycles[index] - cycles[index - 1]} cycle after the beat before it "
-                f"(input stalls at {stalls} cycles from its handshake)",
-            )
+    closing = [index for index in range(1, len(cycles)) if kinds[index] == "header"]
+    check(env, len(closing) == len(sizes) - 1, f"{len(closing)} closing headers taken, expected {len(sizes) - 1}")
+    for index in closing:
+        stalls = [cycle - cycles[index] for cycle in env.source.stall_cycles if abs(cycle - cycles[index]) < 4]
+        check(
+            env,
+            cycles[index + 1] - cycles[index] >= 2,
+            f"the beat after a closing header taken {cycles[index + 1] - cycles[index]} cycle after it "
+            f"(input stalls at {stalls} cycles from the header's handshake)",
+        )
 
     # The closed views are unterminated with a zero trailer word
     packets = env.sink.packets[-len(sizes) :]
@@ -312,7 +313,7 @@ async def orphan_beats(dut):
 
 @cocotb.test()
 async def sample_limit(dut):
-    """A view of 65,535 samples closes normally; one of 65,536 closes as LONG and OVERLONG, and its extra sample and trailer are orphans."""
+    """A view of 65,535 samples closes normally; one of 65,536 closes as LONG and OVERLONG, its extra sample and trailer are orphans."""
     env = await started(dut)
     await env.configure(enable=True)
     limit = pe.MAX_VIEW_SAMPLES
@@ -339,15 +340,15 @@ async def sample_limit(dut):
     check(env, (past.count, past.unterminated, past.overlong) == (limit, True, True), f"view of {limit + 1} samples: SAMPLES {past.count}, UNTERMINATED {past.unterminated}, OVERLONG {past.overlong}")
     check(env, env.sink.packets[-1].words[-1] >> 32 == 0, "overlong view's TRAILER field not 0")
 
-    # The extra sample waits at least one cycle for the closing
+    # Input ready is low for at least one cycle after the extra sample's handshake
     cycles = env.accept_cycles[first:]
     check(env, len(cycles) == limit + 3, f"{len(cycles)} beats taken, expected {limit + 3}")
     extra = cycles[limit + 1]
     stalls = [cycle - extra for cycle in env.source.stall_cycles if abs(cycle - extra) < 4]
     check(
         env,
-        extra - cycles[limit] >= 2,
-        f"the sample past the limit was taken {extra - cycles[limit]} cycle after the one before "
+        cycles[limit + 2] - extra >= 2,
+        f"the trailer after the sample past the limit was taken {cycles[limit + 2] - extra} cycle after it "
         f"(input stalls at {stalls} cycles from its handshake)",
     )
     values = await env.check_counters()
