@@ -16,6 +16,7 @@ from tests.cases import pc_data
 
 MODULE = Path(__file__).stem
 PC = SimConfig(build="pc")
+PC_WIDEST = SimConfig(build="pc", name="pc_row4095", parameters={"MAX_ROW_LEN": 4095})
 
 ROW_LEN = 128
 CLASS_VIEW_SIZES = (1, 16, 200, 333, 512)
@@ -401,6 +402,10 @@ def test_pc_stream_tiny_views():
 
 def test_pc_stream_row_lengths():
     run_test(PC, MODULE, "stream_row_lengths", seed="pc_row_lengths")
+
+
+def test_pc_stream_row_lengths_widest():
+    run_test(PC_WIDEST, MODULE, "stream_row_lengths", seed="pc_row_lengths_widest")
 
 
 def test_pc_stream_view_sizes():
