@@ -81,6 +81,17 @@ def test_negative_values_and_rows():
     assert dec.choice_problems(packet) == []
 
 
+def test_rice_23_is_accepted():
+    # Build a one-sample view coded with Rice 23, which no encoder chooses but a decoder takes
+    bits = "11010" + "0001" + "10111" + "1" + "0" + f"{5:023b}" + "11011" + "0" + "0" + f"{1:016b}"
+    payload = int(bits.ljust(64, "0"), 2)
+    packet = dec.decode_packet(dec.seal([0x5CA7108000000005, payload, 7 << 32]))
+    assert packet.options == [23]
+    assert packet.mapped == [5]
+    assert packet.samples.tolist() == [0xFFFFFD]
+    assert dec.choice_problems(packet) == ["block 0: RICE23, expected RICE1"]
+
+
 @pytest.mark.parametrize("words", [SHORT_FOUR, ESCAPE_LAST, EMPTY, UNTERMINATED])
 def test_every_flipped_bit_fails(words):
     for index in range(len(words)):
