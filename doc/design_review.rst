@@ -192,3 +192,78 @@ Findings
      - ``test_corner_cases.py``: ``test_active_read_wait_full`` and
        ``test_active_read_wait_queued_full`` at 512 converters, and the read-wait
        assertions of the table port checker in every test.
+
+Projection compressor
+---------------------
+
+The compressor's plan was read against the requirements in the same way before its
+design, for ordinary operation, limits and mode changes, and budgets. Every test named
+below checks each packet word for word against the model's encoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A delay line of fixed length between the option choice and the coder lets a
+       block's first sample leave before its option is known when the samples arrive
+       with gaps. A view's last block learns its length only at the trailer, which can
+       come thousands of cycles after the last sample. Advancing the line per input
+       beat instead holds the last block until the next view arrives, so the last view
+       of a scan never leaves.
+     - high
+     - The samples wait in a ring of at least two blocks plus the selection latency,
+       and the options in a queue. A block closes at its 16th sample, at the trailer or
+       at a header that closes the view, and is coded only once its option is known.
+       The reservations count the samples held in the ring.
+     - ``test_pc_review.py``: ``test_c1_gaps_and_late_trailers`` (random input gaps,
+       trailers thousands of cycles after the last sample, last blocks of 1 to 15
+       samples, and a last view that must leave with no further input).
+   * - C2
+     - A trailer can make three output words (two payload words and the final word)
+       and a header that closes an open view four, because END and its status can
+       cross a word boundary. With one word reserved per beat the output buffer
+       overflows under a long stall. Giving credits back per word sent instead holds
+       input ready low on highly compressible data.
+     - high
+     - One word is reserved per header or sample and three per trailer. A header that
+       closes a view reserves three words for the closing and one for itself, and input
+       ready is low after it while the frame unit passes on the closing. A reservation is
+       given back when its item leaves the packer.
+     - ``test_pc_review.py``: ``test_c2_long_stalls`` (stalls of thousands of cycles
+       with views of 0, 1 and 2 samples, constant views and unterminated views, nothing
+       lost), the output buffer's checker in every test, and the proof in
+       ``pc_egress.sby`` that the words held and reserved never exceed the buffer.
+   * - C3
+     - An output buffer with a one-word write port and one skid register cannot take
+       back-to-back views of zero or one sample, which make three words in two cycles,
+       or in one cycle for a trailer that finds 43 or more bits in the packer.
+     - high
+     - The output buffer takes two words a cycle, and one skid word is counted by the
+       reservations.
+     - ``test_pc_review.py``: ``test_c3_back_to_back_small_views`` (views of 0 and 1
+       samples back to back, with the output always ready and with stalls), and the
+       proof in ``pc_egress.sby``.
+   * - C4
+     - The packet did not carry ``ROW_LEN``. After a permitted change between views the
+       decoder kept the old geometry, mispredicted every later sample, and the CRC
+       still passed.
+     - high
+     - The packet header carries the ``ROW_LEN`` used for the view, and the decoder
+       takes the geometry from the packet only.
+     - ``test_pc_review.py``: ``test_c4_row_len_from_packets`` (``ROW_LEN`` changed
+       between views and written mid-view, decoded from the packets alone), and
+       ``test_pc_modes.py``: ``test_row_len_changes`` and ``test_config_meets_header``.
+   * - C5
+     - The CRC covered only the words before the final word, so a link error in the
+       trailer word went undetected and a bad view looked usable.
+     - high
+     - The CRC covers every packet bit before the CRC field, the trailer word included.
+     - ``test_pc_review.py``: ``test_c5_every_bit_flipped`` (each bit of each word of
+       packets from the block flipped in turn, and the decoder's CRC check fails every
+       time).
