@@ -3,6 +3,7 @@
 from __future__ import annotations
 
 import json
+import os
 from pathlib import Path
 
 import cocotb
@@ -27,12 +28,20 @@ THROUGHPUT_MAX_VIEW = 600
 LATENCY_LIMIT = 100
 LATENCY_VIEWS = 240
 TINY_VIEWS = 200
+MIXED_ROUNDS = 6
+MIXED_VIEWS = 12
+MIXED_MAX_VIEW = 700
 SIZES = (0, 1, 15, 16, 17, 32_768)
 RESULTS_FILE = "pc_stream_results.json"
 
 # Rice 23 never wins: with every m below 2^23 Rice 22 costs no more, and any larger m makes
 # Rice 23 dearer than RAW.
 REACHABLE_OPTIONS = set(range(dec.NUM_RICE - 1)) | {dec.OPT_RAW, dec.OPT_ZERO}
+
+
+def named(part: str) -> str:
+    """A seed name for one part of the run, taken from the run's own seed."""
+    return f"{os.environ.get('VHC_SEED_NAME', 'default')}/{part}"
 
 
 async def started(dut, gaps: GapPattern | None = None, ready: ReadyPattern | None = None, **options) -> PcEnv:
@@ -88,14 +97,14 @@ async def run_classes(dut, ready: ReadyPattern, gaps: GapPattern) -> None:
 @cocotb.test()
 async def stream_classes_ready(dut):
     """Every data class with the output always ready."""
-    await run_classes(dut, ReadyPattern("always"), GapPattern("random", seed="classes_gaps", probability=0.2))
+    await run_classes(dut, ReadyPattern("always"), GapPattern("random", seed=named("classes_gaps"), probability=0.2))
 
 
 @cocotb.test()
 async def stream_classes_stalls(dut):
     """Every data class with the output ready low in 10% of cycles."""
-    ready = ReadyPattern("random", seed="classes_ready", probability=0.1)
-    await run_classes(dut, ready, GapPattern("burst", seed="classes_bursts"))
+    ready = ReadyPattern("random", seed=named("classes_ready"), probability=0.1)
+    await run_classes(dut, ready, GapPattern("burst", seed=named("classes_bursts")))
 
 
 @cocotb.test()
@@ -136,7 +145,7 @@ def throughput_sizes(env: PcEnv) -> list[int]:
 
 
 async def run_throughput(dut, class_name: str) -> None:
-    ready = ReadyPattern("random", seed=f"throughput_{class_name}_ready", probability=0.1)
+    ready = ReadyPattern("random", seed=named(f"throughput_{class_name}_ready"), probability=0.1)
     env = await started(dut, gaps=GapPattern("none"), ready=ready)
     await env.configure(enable=True)
     sizes = throughput_sizes(env)
@@ -174,7 +183,7 @@ async def stream_throughput_white_noise(dut):
 @cocotb.test()
 async def stream_long_stalls(dut):
     """Output stalls of thousands of cycles: input ready goes low and nothing is lost."""
-    ready = ReadyPattern("stall", seed="long_stalls", ready_min=100, ready_max=1500, stall_min=2000, stall_max=6000)
+    ready = ReadyPattern("stall", seed=named("long_stalls"), ready_min=100, ready_max=1500, stall_min=2000, stall_max=6000)
     env = await started(dut, gaps=GapPattern("none"), ready=ready, hang_cycles=20_000)
     await env.configure(enable=True)
     sizes = (0, 1, 2, 0, 17, 300, 1, 0, 64, 2)
@@ -199,7 +208,7 @@ async def stream_long_stalls(dut):
 @cocotb.test()
 async def stream_latency(dut):
     """Final word within 100 cycles of the trailer's handshake with the output ready."""
-    env = await started(dut, gaps=GapPattern("random", seed="latency_gaps", probability=0.3))
+    env = await started(dut, gaps=GapPattern("random", seed=named("latency_gaps"), probability=0.3))
     await env.configure(enable=True)
 
     # Views of every class and size, some with the trailer thousands of cycles after the last
@@ -238,7 +247,7 @@ async def stream_tiny_views(dut):
     """Views of 0 and 1 samples back to back, with the output always ready and then stalling."""
     env = await started(dut)
     await env.configure(enable=True)
-    for ready in (ReadyPattern("always"), ReadyPattern("random", seed="tiny_ready", probability=0.3)):
+    for ready in (ReadyPattern("always"), ReadyPattern("random", seed=named("tiny_ready"), probability=0.3)):
         env.set_ready(ready)
         for number in range(TINY_VIEWS):
             count = int(env.rng.integers(0, 2))
@@ -255,7 +264,7 @@ async def stream_tiny_views(dut):
 @cocotb.test()
 async def stream_row_lengths(dut):
     """ROW_LEN 2, 128 and MAX_ROW_LEN, and a change written in mid-view."""
-    env = await started(dut, gaps=GapPattern("random", seed="rows_gaps", probability=0.1))
+    env = await started(dut, gaps=GapPattern("random", seed=named("rows_gaps"), probability=0.1))
     await env.configure(enable=True)
     row_lengths = (2, 128, env.max_row_len)
     for row_len in row_lengths:
@@ -287,8 +296,8 @@ async def stream_row_lengths(dut):
 @cocotb.test()
 async def stream_view_sizes(dut):
     """Views of 0, 1, 15, 16, 17 and 32,768 samples."""
-    ready = ReadyPattern("random", seed="sizes_ready", probability=0.1)
-    env = await started(dut, gaps=GapPattern("random", seed="sizes_gaps", probability=0.05), ready=ready)
+    ready = ReadyPattern("random", seed=named("sizes_ready"), probability=0.1)
+    env = await started(dut, gaps=GapPattern("random", seed=named("sizes_gaps"), probability=0.05), ready=ready)
     await env.configure(enable=True)
     for count in SIZES:
         for class_name in ("phantom", "white_noise"):
@@ -305,7 +314,7 @@ async def stream_view_sizes(dut):
 @cocotb.test()
 async def stream_every_option(dut):
     """Blocks built to choose each Rice option, RAW and ZERO, and short blocks."""
-    env = await started(dut, ready=ReadyPattern("random", seed="options_ready", probability=0.1))
+    env = await started(dut, ready=ReadyPattern("random", seed=named("options_ready"), probability=0.1))
     await env.configure(enable=True)
 
     # Give a block one mapped residual, 1 for Rice 0 and 3 * 2^(k-1) for Rice k
@@ -330,7 +339,7 @@ async def stream_every_option(dut):
 @cocotb.test()
 async def stream_force_raw(dut):
     """FORCE_RAW codes every block RAW; clearing it in mid-view applies from the next header."""
-    env = await started(dut, gaps=GapPattern("random", seed="raw_gaps", probability=0.1))
+    env = await started(dut, gaps=GapPattern("random", seed=named("raw_gaps"), probability=0.1))
     await env.configure(enable=True, force_raw=True)
     for number, class_name in enumerate(("constant", "phantom", "sparse_sides", "white_noise")):
         env.send_view(env.next_header(), class_samples(env, class_name, number, 100 + 37 * number), random_trailer(env))
@@ -351,7 +360,7 @@ async def stream_force_raw(dut):
 @cocotb.test()
 async def stream_escapes(dut):
     """An escape in every position of a block."""
-    env = await started(dut, ready=ReadyPattern("random", seed="escape_ready", probability=0.1))
+    env = await started(dut, ready=ReadyPattern("random", seed=named("escape_ready"), probability=0.1))
     await env.configure(enable=True)
     for position in range(pc_data.BLOCK_LEN):
         samples = pc_data.escapes(f"{env.seed}/{position}", 64, ROW_LEN, positions=(position,))
@@ -365,60 +374,94 @@ async def stream_escapes(dut):
     assert set(positions) == set(range(pc_data.BLOCK_LEN))
 
 
+# Mixed traffic
+
+
+@cocotb.test()
+async def stream_mixed(dut):
+    """Random classes, sizes, gaps, stalls, open views and register writes in mid-stream."""
+    ready = ReadyPattern("random", seed=named("mixed_ready"), probability=0.25)
+    env = await started(dut, gaps=GapPattern("burst", seed=named("mixed_bursts"), gap_max=12), ready=ready)
+    await env.configure(enable=True)
+    names = list(pc_data.DATA_CLASSES)
+    row_choices = (2, 3, 16, 100, 128, env.max_row_len)
+    for round_number in range(MIXED_ROUNDS):
+        # Queue a round of views, each generated for the geometry it will likely get
+        row_len = env.config["row_len"]
+        for number in range(MIXED_VIEWS):
+            class_name = names[int(env.rng.integers(0, len(names)))]
+            count = int(env.rng.integers(0, MIXED_MAX_VIEW))
+            samples = class_samples(env, class_name, 100 * round_number + number, count, row_len)
+            trailer = None if env.rng.random() < 0.1 else random_trailer(env)
+            env.send_view(env.next_header(), samples, trailer)
+
+        # Change the geometry and the mode while the round streams in
+        await ClockCycles(dut.clk, int(env.rng.integers(50, 2000)))
+        await env.configure(
+            row_len=row_choices[int(env.rng.integers(0, len(row_choices)))],
+            force_raw=bool(env.rng.random() < 0.2),
+        )
+        env.set_ready(ReadyPattern("random", seed=named(f"mixed_ready_{round_number}"), probability=env.rng.random() * 0.5))
+        await env.wait_idle()
+        env.log.info(f"stream: round {round_number}: {env.scoreboard.checked} packets checked")
+    env.send_view(env.next_header(), [], 0)
+    await env.finish()
+
+
 # Pytest entry points
 
 
 def test_pc_stream_classes_ready():
-    run_test(PC, MODULE, "stream_classes_ready", seed="pc_classes_ready")
+    run_test(PC, MODULE, "stream_classes_ready", seed=named("pc_classes_ready"))
 
 
 def test_pc_stream_classes_stalls():
-    run_test(PC, MODULE, "stream_classes_stalls", seed="pc_classes_stalls")
+    run_test(PC, MODULE, "stream_classes_stalls", seed=named("pc_classes_stalls"))
 
 
 def test_pc_stream_compression():
-    run_test(PC, MODULE, "stream_compression", seed="pc_compression")
+    run_test(PC, MODULE, "stream_compression", seed=named("pc_compression"))
 
 
 def test_pc_stream_throughput_phantom():
-    run_test(PC, MODULE, "stream_throughput_phantom", seed="pc_throughput_phantom")
+    run_test(PC, MODULE, "stream_throughput_phantom", seed=named("pc_throughput_phantom"))
 
 
 def test_pc_stream_throughput_white_noise():
-    run_test(PC, MODULE, "stream_throughput_white_noise", seed="pc_throughput_white_noise")
+    run_test(PC, MODULE, "stream_throughput_white_noise", seed=named("pc_throughput_white_noise"))
 
 
 def test_pc_stream_long_stalls():
-    run_test(PC, MODULE, "stream_long_stalls", seed="pc_long_stalls")
+    run_test(PC, MODULE, "stream_long_stalls", seed=named("pc_long_stalls"))
 
 
 def test_pc_stream_latency():
-    run_test(PC, MODULE, "stream_latency", seed="pc_latency")
+    run_test(PC, MODULE, "stream_latency", seed=named("pc_latency"))
 
 
 def test_pc_stream_tiny_views():
-    run_test(PC, MODULE, "stream_tiny_views", seed="pc_tiny_views")
+    run_test(PC, MODULE, "stream_tiny_views", seed=named("pc_tiny_views"))
 
 
 def test_pc_stream_row_lengths():
-    run_test(PC, MODULE, "stream_row_lengths", seed="pc_row_lengths")
+    run_test(PC, MODULE, "stream_row_lengths", seed=named("pc_row_lengths"))
 
 
 def test_pc_stream_row_lengths_widest():
-    run_test(PC_WIDEST, MODULE, "stream_row_lengths", seed="pc_row_lengths_widest")
+    run_test(PC_WIDEST, MODULE, "stream_row_lengths", seed=named("pc_row_lengths_widest"))
 
 
 def test_pc_stream_view_sizes():
-    run_test(PC, MODULE, "stream_view_sizes", seed="pc_view_sizes")
+    run_test(PC, MODULE, "stream_view_sizes", seed=named("pc_view_sizes"))
 
 
 def test_pc_stream_every_option():
-    run_test(PC, MODULE, "stream_every_option", seed="pc_every_option")
+    run_test(PC, MODULE, "stream_every_option", seed=named("pc_every_option"))
 
 
 def test_pc_stream_force_raw():
-    run_test(PC, MODULE, "stream_force_raw", seed="pc_force_raw")
+    run_test(PC, MODULE, "stream_force_raw", seed=named("pc_force_raw"))
 
 
 def test_pc_stream_escapes():
-    run_test(PC, MODULE, "stream_escapes", seed="pc_escapes")
+    run_test(PC, MODULE, "stream_escapes", seed=named("pc_escapes"))
