@@ -78,7 +78,11 @@ set clock [get_clocks clk]
 set period [get_property $clock period]
 set out [open $report_file w]
 set parameters {}
-dict for {name value} $::env(VERILOG_TOP_PARAMS) {
+set top_params {}
+if { [info exists ::env(VERILOG_TOP_PARAMS)] } {
+  set top_params $::env(VERILOG_TOP_PARAMS)
+}
+dict for {name value} $top_params {
   lappend parameters "$name = $value"
 }
 puts $out "Synthesis report: $::env(DESIGN_NAME) [join $parameters {, }]"
