@@ -38,8 +38,8 @@ def _names(list_name: str, prefix: str) -> tuple[str, ...]:
 def chain_config() -> SimConfig:
     rtl = _names("vhc_se.f", "rtl")
     rtl += tuple(name for name in _names("vhc_pc.f", "rtl") if name not in rtl)
-    # Both checker lists bind the shared library modules; the engine's binds already reach the
-    # compressor's instances, and a second bind of the same instance name does not build
+    # Leave out the compressor's binds of the shared library modules, because the engine's
+    # binds already reach its instances and a second bind of one instance name does not build
     checkers = _names("chk.f", "rtl/chk")
     checkers += tuple(
         name for name in _names("chk_pc.f", "rtl/chk") if name not in checkers and name != "vhc_pc_bind_common.sv"

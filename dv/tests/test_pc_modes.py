@@ -52,7 +52,7 @@ def beats_of(env: PcEnv, first: int, kind: str | None = None) -> list[int]:
 
 
 async def header_meets_write(env: PcEnv, address: int, data: int, offset: int, samples) -> int:
-    """Send a view whose header is taken offset cycles after the write completes; return the header's cycle."""
+    """Send a view whose header is taken offset cycles after the write completes, and return the header's cycle."""
     await env.wait_idle()
     await FallingEdge(env.dut.clk)
     write_cycle = env.cycle + 4 + max(0, -offset)
@@ -123,7 +123,7 @@ async def config_meets_header(dut):
 
 @cocotb.test()
 async def row_len_changes(dut):
-    """ROW_LEN changed between views and written mid-view; the packets alone give the geometry."""
+    """ROW_LEN changed between views and written mid-view, with the geometry taken from the packets alone."""
     env = await started(dut)
     await env.configure(enable=True)
     lengths = [2, 128, env.max_row_len, 7, env.max_row_len - 1, 3, 16, 100]
@@ -313,7 +313,7 @@ async def orphan_beats(dut):
 
 @cocotb.test()
 async def sample_limit(dut):
-    """A view of 65,535 samples closes normally; one of 65,536 closes as LONG and OVERLONG, its extra sample and trailer are orphans."""
+    """A view of 65,535 samples closes normally, and one of 65,536 closes as LONG and OVERLONG with its extra sample and trailer as orphans."""
     env = await started(dut)
     await env.configure(enable=True)
     limit = pe.MAX_VIEW_SAMPLES

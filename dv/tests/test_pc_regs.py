@@ -18,8 +18,7 @@ from tests.cases import pc_data
 MODULE = Path(__file__).stem
 PC = SimConfig(build="pc")
 
-# Counter saturation is reachable only with narrow counters; the smallest row buffer also
-# moves the ROW_LEN limit
+# Narrow counters make saturation reachable, and the smallest row buffer moves the ROW_LEN limit
 PC_NARROW = SimConfig(build="pc", name="pc_count8_row128", parameters={"COUNT_W": 8, "MAX_ROW_LEN": 128})
 IRQ_SETTLE_CYCLES = 8
 MEETING_OFFSETS = (-2, -1, 0, 1, 2)
@@ -346,7 +345,7 @@ async def irq_status_and_enable(dut):
         await env.write(pe.REG_IRQ_ENABLE, enable)
         check(env, await irq_after(env) == want, f"irq {1 - want} with IRQ_ENABLE {enable:#05x} and IRQ_STATUS {got:#05x}")
 
-    # A dropped view sets two more bits; W1C of other bits leaves ORPHAN
+    # Clear the bits of a dropped view and keep ORPHAN
     data, user, last = pe.view_beats(env.next_header(), [1, 2, 3], 0)
     env.send(data, user, last)
     await env.wait_idle()
@@ -407,7 +406,7 @@ async def measure_latencies(env: PcEnv, orphan: int) -> tuple[int, int]:
 
 @cocotb.test()
 async def clear_meets_event(dut):
-    """An event in the cycle of the W1C write sets the bit again; a counter written in its event's cycle reads 1."""
+    """An event in the cycle of the W1C write sets the bit again, and a counter written in its event's cycle reads 1."""
     env = await started(dut)
     orphan = pe.EV["ORPHAN"]
     counter = pe.REG_COUNT_BASE + 4 * orphan
@@ -477,7 +476,7 @@ def long_view_samples() -> np.ndarray:
 
 @cocotb.test()
 async def every_event_counted(dut):
-    """A run that raises all twelve events; every counter against the model; any write clears a counter."""
+    """A run that raises all twelve events, every counter against the model, and any write clearing a counter."""
     env = await started(dut)
     rng = random.Random(env.seed + "/events")
     await env.configure(enable=True, row_len=16)

@@ -56,7 +56,7 @@ async def busy_state(env: PcEnv) -> None:
 
 
 async def assert_reset(env: PcEnv, rng: random.Random) -> None:
-    """Pull rst_n low between clock edges; every output is low from the next rising edge on."""
+    """Pull rst_n low between clock edges, and check every output low from the next rising edge on."""
     dut = env.dut
     await FallingEdge(dut.clk)
     await Timer(rng.randrange(100, 900), unit="ps")
@@ -207,7 +207,7 @@ async def reset_packet_cut(dut):
 
 @cocotb.test()
 async def reset_output_stalled(dut):
-    """Reset with the output held and the input backpressured; transfers offered during the synchronization."""
+    """Reset with the output held and the input backpressured, and transfers offered during the synchronization."""
     await reset_at_moment(dut, "output_stalled", -SYNC_CYCLES)
 
 

@@ -145,7 +145,7 @@ async def c3_back_to_back_small_views(dut):
 
 @cocotb.test()
 async def c4_row_len_from_packets(dut):
-    """ROW_LEN changed between views and written mid-view; the decoder gets nothing but the packets."""
+    """ROW_LEN changed between views and written mid-view, and the decoder given nothing but the packets."""
     env = await started(dut, gaps=GapPattern("random", seed="c4_gaps", probability=0.2))
     await env.configure(enable=True)
     lengths = [2, 128, env.max_row_len, 3, 77, env.max_row_len - 1, 128, 16]
