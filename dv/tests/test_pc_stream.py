@@ -27,6 +27,9 @@ THROUGHPUT_BEATS = 40_000
 THROUGHPUT_MAX_VIEW = 600
 LATENCY_LIMIT = 100
 LATENCY_VIEWS = 240
+LATENCY_NOISE_VIEWS = 40
+DELAYED_EVERY = 40
+TRAILER_DELAY = 3000
 TINY_VIEWS = 200
 MIXED_ROUNDS = 6
 MIXED_VIEWS = 12
@@ -217,16 +220,17 @@ async def stream_latency(dut):
     for number in range(LATENCY_VIEWS):
         delay = 0
         count = int(env.rng.integers(0, 200))
-        if number % 40 == 7:
-            delay = 3000
-            count = 16 * (number // 40) + 1 + (3 * (number // 40)) % 15
+        if number % DELAYED_EVERY == 7:
+            delayed = number // DELAYED_EVERY
+            delay = TRAILER_DELAY
+            count = 16 * delayed + 1 + (3 * delayed) % 15
         samples = class_samples(env, names[number % len(names)], number, count)
         env.send_view(env.next_header(), samples, random_trailer(env), trailer_delay=delay)
     await env.wait_idle()
 
     # Then white noise back to back at the full rate, the most bits a trailer can wait behind
     env.set_gaps(GapPattern("none"))
-    for number in range(40):
+    for number in range(LATENCY_NOISE_VIEWS):
         count = 16 * int(env.rng.integers(1, 8)) + int(env.rng.integers(0, 16))
         env.send_view(env.next_header(), class_samples(env, "white_noise", 1000 + number, count), 0)
     await env.finish()
@@ -238,7 +242,7 @@ async def stream_latency(dut):
         f"target {LATENCY_LIMIT}"
     )
     save_results("latency", {"views": int(latency.size), "worst": worst, "mean": float(latency.mean())})
-    assert latency.size == LATENCY_VIEWS + 40
+    assert latency.size == LATENCY_VIEWS + LATENCY_NOISE_VIEWS
     assert worst <= LATENCY_LIMIT, f"worst latency {worst} cycles"
 
 
