@@ -15,6 +15,7 @@ from tb.apb import ApbMaster
 from tb.axis import AxisSink
 from tb.env import VhcEnv
 from tb.runner import REPO_DIR, SimConfig, read_filelist, run_test
+from test_stream import extreme_codes, random_tables, set_bits
 
 MODULE = Path(__file__).stem
 NUM_CONV = 4
@@ -157,6 +158,12 @@ async def engine_into_compressor(dut):
     log = env.log
     log.info(f"chain: SE with {env.num_conv} converters into the compressor, seed {env.seed}")
 
+    # Load random tables with every extreme, so that the side fields carry bad, interpolated
+    # and saturated flags
+    await env.write(vm.REG_GAIN_MIN, 0)
+    await env.load_set(0, **random_tables(env, 0))
+    await env.commit(set_bits(env))
+
     # Enable both blocks, one compressor row per detector row
     error = await env.pc_apb.write(PC_ROW_LEN, vm.ROW_LEN)
     assert not error, "compressor refused ROW_LEN 128"
@@ -164,12 +171,9 @@ async def engine_into_compressor(dut):
     assert not error, "compressor refused CTRL"
     await env.enable()
 
-    # Send views with extreme codes
+    # Send views with extreme codes, one of them flat
     for number in range(NUM_VIEWS):
-        codes = env.random_codes()
-        spots = env.rng.permutation(env.num_chan)[:8]
-        codes[spots[:4]] = 0
-        codes[spots[4:]] = (1 << 20) - 1
+        codes = extreme_codes(env)
         if number == 2:
             codes[:] = codes[0]
         env.send(env.next_view(codes))
