@@ -209,7 +209,7 @@ below checks each packet word for word against the model's encoder.
      - Severity
      - Fix
      - Covered by
-   * - C1
+   * - PC1
      - A delay line of fixed length between the option choice and the coder lets a
        block's first sample leave before its option is known when the samples arrive
        with gaps. A view's last block learns its length only at the trailer, which can
@@ -224,7 +224,7 @@ below checks each packet word for word against the model's encoder.
      - ``test_pc_review.py``: ``test_c1_gaps_and_late_trailers`` (random input gaps,
        trailers thousands of cycles after the last sample, last blocks of 1 to 15
        samples, and a last view that must leave with no further input).
-   * - C2
+   * - PC2
      - A trailer can make three output words (two payload words and the final word)
        and a header that closes an open view four, because END and its status can
        cross a word boundary. With one word reserved per beat the output buffer
@@ -239,7 +239,7 @@ below checks each packet word for word against the model's encoder.
        with views of 0, 1 and 2 samples, constant views and unterminated views, nothing
        lost), the output buffer's checker in every test, and the proof in
        ``pc_egress.sby`` that the words held and reserved never exceed the buffer.
-   * - C3
+   * - PC3
      - An output buffer with a one-word write port and one skid register cannot take
        back-to-back views of zero or one sample, which make three words in two cycles,
        or in one cycle for a trailer that finds 43 or more bits in the packer.
@@ -249,7 +249,7 @@ below checks each packet word for word against the model's encoder.
      - ``test_pc_review.py``: ``test_c3_back_to_back_small_views`` (views of 0 and 1
        samples back to back, with the output always ready and with stalls), and the
        proof in ``pc_egress.sby``.
-   * - C4
+   * - PC4
      - The packet did not carry ``ROW_LEN``. After a permitted change between views the
        decoder kept the old geometry, mispredicted every later sample, and the CRC
        still passed.
@@ -259,7 +259,7 @@ below checks each packet word for word against the model's encoder.
      - ``test_pc_review.py``: ``test_c4_row_len_from_packets`` (``ROW_LEN`` changed
        between views and written mid-view, decoded from the packets alone), and
        ``test_pc_modes.py``: ``test_row_len_changes`` and ``test_config_meets_header``.
-   * - C5
+   * - PC5
      - The CRC covered only the words before the final word, so a link error in the
        trailer word went undetected and a bad view looked usable.
      - high

@@ -121,6 +121,8 @@ class SimConfig:
         if self.name:
             return self.name
         parts = [self.build] if self.compressor else [self.build, f"c{self.num_conv}"]
+        if self.compressor:
+            parts += [f"{key}{value}".lower() for key, value in sorted(self.parameters.items())]
         parts += [f"{key}{value}".lower() for key, value in sorted(self.defines.items())]
         if not self.checkers:
             parts.append("nochk")
