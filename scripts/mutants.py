@@ -13,6 +13,7 @@ import shutil
 import subprocess
 import sys
 import time
+from collections import Counter
 from pathlib import Path
 
 REPO_DIR = Path(__file__).resolve().parents[1]
@@ -26,6 +27,7 @@ LINE_GONE = "line-gone"
 EQUIVALENT = "equivalent"
 WAIVED = "waived"
 MAX_WAIVED = 2
+COMPRESSOR_PREFIX = "pc_"
 
 TABLE_HEADER = """\
 # Mutants: deliberate one-line faults in the RTL, each applied by scripts/mutants.py to a copy of
@@ -33,7 +35,8 @@ TABLE_HEADER = """\
 # changed. Rows are appended by "mutants.py draw" and are not edited afterwards, except to fill in
 # the test column. A row whose line no longer exists gets "line-gone" as its test. A mutant that no
 # test can catch gets "equivalent: <eqy file>" when eqy proves it equivalent (make mutant-proofs),
-# or "waived: <reason>", at most twice in the whole table.
+# or "waived: <reason>", at most twice among the calibration engine's units and twice among the
+# compressor's (pc_) units.
 """
 
 DATA_NAME = re.compile(r"(data|value|sum|product|result|word|entries|memory)", re.IGNORECASE)
@@ -480,6 +483,11 @@ def draw(args: argparse.Namespace) -> int:
 # Run
 
 
+def block_of(unit: str) -> str:
+    """The block a unit belongs to, since each block may waive its own two rows."""
+    return "compressor" if unit.startswith(COMPRESSOR_PREFIX) else "calibration engine"
+
+
 def enabled_units() -> list[str]:
     if not ENABLED.is_file():
         raise SystemExit(f"mutants: {ENABLED.relative_to(REPO_DIR)} not found")
@@ -647,9 +655,10 @@ def run(args: argparse.Namespace) -> int:
                 failures.append(f"{row['id']} is waived without a reason")
             print(f"  {row['id']} {row['file']}:{row['line']} waived: {note.strip()}")
             settled.append(row)
-    waived = sum(1 for row in rows if row["test"].partition(":")[0] == WAIVED)
-    if waived > MAX_WAIVED:
-        failures.append(f"{waived} rows are waived, at most {MAX_WAIVED} may be")
+    waived = Counter(block_of(row["unit"]) for row in rows if row["test"].partition(":")[0] == WAIVED)
+    for block, count in sorted(waived.items()):
+        if count > MAX_WAIVED:
+            failures.append(f"{count} rows of the {block} are waived, at most {MAX_WAIVED} may be")
     runnable = [row for row in selected if row not in missing_test and row not in gone and row not in settled]
 
     # Size the runs to the CPUs, one compile job each unless CPUs are left over
