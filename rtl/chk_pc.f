@@ -7,6 +7,8 @@ rtl/chk/vhc_pc_select_chk.sv
 rtl/chk/vhc_pc_egress_chk.sv
 rtl/chk/vhc_pc_ctrl_chk.sv
 rtl/chk/vhc_pc_top_chk.sv
+rtl/chk/vhc_pc_cover_code.sv
+rtl/chk/vhc_pc_cover_frame.sv
 rtl/chk/vhc_pc_bind_common.sv
 rtl/chk/vhc_pc_bind_frame.sv
 rtl/chk/vhc_pc_bind_predict.sv
@@ -16,3 +18,4 @@ rtl/chk/vhc_pc_bind_select.sv
 rtl/chk/vhc_pc_bind_egress.sv
 rtl/chk/vhc_pc_bind_ctrl.sv
 rtl/chk/vhc_pc_bind_top.sv
+rtl/chk/vhc_pc_bind_cover.sv
