@@ -27,6 +27,13 @@ MODEL_FILES = ("vhc_ram_sp.sv", "vhc_ram_1r1w.sv")
 # Verilator point kinds that are arms of a decision
 BRANCH_COMMENTS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
+# Cover-point checkers of the calibration engine and of the projection compressor
+COVER_PREFIXES = ("rtl/chk/vhc_cover_", "rtl/chk/vhc_pc_cover_")
+
+# Each block must reach the target on its own; shared library modules count with the engine
+BLOCKS = (("calibration engine", lambda name: not name.startswith("vhc_pc_")),
+          ("projection compressor", lambda name: name.startswith("vhc_pc_")))
+
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -167,9 +174,9 @@ def read_exclusions() -> list[Exclusion]:
 
 def cover_labels() -> dict[tuple[str, str], int]:
     """Every cover property written in the cover-point checkers, each counted from zero."""
-    files = sorted(CHECKER_DIR.glob("vhc_cover_*.sv"))
+    files = sorted(CHECKER_DIR.glob("vhc_cover_*.sv")) + sorted(CHECKER_DIR.glob("vhc_pc_cover_*.sv"))
     if not files:
-        raise CoverageError("no cover-point checkers (rtl/chk/vhc_cover_*.sv) found")
+        raise CoverageError("no cover-point checkers (rtl/chk/vhc_cover_*.sv, vhc_pc_cover_*.sv) found")
     labels = {}
     for path in files:
         for label in COVER_LABEL.findall(path.read_text()):
@@ -227,7 +234,7 @@ def main() -> int:
         source = relative_source(fields.get("f", ""))
         if source is None:
             continue
-        if kind == "user" and source.startswith("rtl/chk/vhc_cover_"):
+        if kind == "user" and source.startswith(COVER_PREFIXES):
             key = (source, fields.get("o", ""))
             if key not in covers:
                 raise CoverageError(f"cover point {key[1]} in {source} is not a labelled cover property")
@@ -289,10 +296,23 @@ def main() -> int:
                   f" {total_branches[0]:5}/{total_branches[1]:<5} {branch_percent:5.1f}%")
     if not points:
         problems.append("no line or branch point of the shipped RTL in the data")
-    if line_percent < TARGET_PERCENT:
-        problems.append(f"line coverage {line_percent:.1f}% is below {TARGET_PERCENT:.0f}%")
-    if branch_percent < TARGET_PERCENT:
-        problems.append(f"branch coverage {branch_percent:.1f}% is below {TARGET_PERCENT:.0f}%")
+
+    # Hold each block to the target on its own
+    for block, member in BLOCKS:
+        names = [file for file in set(lines) | set(branches) if member(Path(file).name)]
+        if not names:
+            problems.append(f"no line or branch point of the {block} in the data")
+            continue
+        block_lines = [sum(lines[file][0] for file in names), sum(lines[file][1] for file in names)]
+        block_branches = [sum(branches[file][0] for file in names), sum(branches[file][1] for file in names)]
+        block_line_percent = percent(*block_lines)
+        block_branch_percent = percent(*block_branches)
+        report.append(f"{block:34} {block_lines[0]:5}/{block_lines[1]:<5} {block_line_percent:5.1f}%"
+                      f" {block_branches[0]:5}/{block_branches[1]:<5} {block_branch_percent:5.1f}%")
+        if block_line_percent < TARGET_PERCENT:
+            problems.append(f"{block}: line coverage {block_line_percent:.1f}% is below {TARGET_PERCENT:.0f}%")
+        if block_branch_percent < TARGET_PERCENT:
+            problems.append(f"{block}: branch coverage {block_branch_percent:.1f}% is below {TARGET_PERCENT:.0f}%")
 
     report += ["", "excluded (file:line, kind, reason):"]
     report += [f"  {rule.file}:{rule.line} {rule.comment or 'all'}: {rule.reason}" for rule in exclusions]
@@ -304,7 +324,8 @@ def main() -> int:
     # Report every cover point with its count over the suite
     report += ["", f"{'cover point':52} {'hits':>10}"]
     for (file, label), count in sorted(covers.items()):
-        report.append(f"{Path(file).stem.removeprefix('vhc_cover_') + '.' + label:52} {count:10}")
+        stem = Path(file).stem.removeprefix("vhc_pc_cover_").removeprefix("vhc_cover_")
+        report.append(f"{stem + '.' + label:52} {count:10}")
         if count == 0:
             problems.append(f"cover point {label} ({file}) was never hit")
 
