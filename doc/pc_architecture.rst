@@ -26,23 +26,23 @@ Block diagram
 Units
 -----
 
-=================  ===================================================================
-Unit               Job
-=================  ===================================================================
-``vhc_pc_frame``   Input handshake, view framing, orphans, closing of a view by a
-                   header or at the sample limit, row and column counters, the view's
-                   settings taken at its header, output-room credits
-``vhc_pc_predict`` Row buffer (one row of 24-bit values in a 1R1W RAM), W, N and NW,
-                   median edge predictor, modulo residual, zigzag map, side-field change
-``vhc_pc_select``  Cost of every option for each block, choice of the option, sample
-                   ring and option queue that hold a block until its option is known
-``vhc_pc_code``    Block headers, codewords and side bits of each sample, END and its
-                   status, as one item of at most 64 bits a cycle
-``vhc_pc_pack``    Bit packer into 64-bit words, packet header and final words, CRC-32
-``vhc_pc_egress``  Output FIFO with a two-word write port and a skid word, credit
-                   return, AXIS output
-``vhc_pc_ctrl``    APB4 registers, event counters and interrupt
-=================  ===================================================================
+====================  ===================================================================
+Unit                  Job
+====================  ===================================================================
+``vhc_pc_frame``      Input handshake, view framing, orphans, closing of a view by a
+                      header or at the sample limit, row and column counters, the view's
+                      settings taken at its header, output-room credits
+``vhc_pc_predict``    Row buffer (one row of 24-bit values in a 1R1W RAM), W, N and NW,
+                      median edge predictor, modulo residual, zigzag map, side-field change
+``vhc_pc_select``     Cost of every option for each block, choice of the option, sample
+                      ring and option queue that hold a block until its option is known
+``vhc_pc_code``       Block headers, codewords and side bits of each sample, END and its
+                      status, as one item of at most 64 bits a cycle
+``vhc_pc_pack``       Bit packer into 64-bit words, packet header and final words, CRC-32
+``vhc_pc_egress``     Output FIFO with a two-word write port and a skid word, credit
+                      return, AXIS output
+``vhc_pc_ctrl``       APB4 registers, event counters and interrupt
+====================  ===================================================================
 
 Every input beat of a compressed view becomes exactly one item, and the items move from
 the frame unit to the packer in input order, at most one a cycle, without a ready
@@ -76,9 +76,10 @@ The option of a block is known only after its last sample, and a view's last blo
 close thousands of cycles after its last sample, when the trailer arrives. The selector
 therefore writes every item into a ring in input order and keeps each block's option in
 a queue. The ring's head leaves as soon as it is a header or a trailer, or a sample whose
-block's option is known. While the head block waits for its option, at most one more
-block's samples and the items of the selection latency arrive behind it, so the ring
-never holds more than two blocks and that latency.
+block's option is known. While the head block waits for its option, only the items
+that arrive during the selection latency can queue behind it, because a block's option
+comes 5 cycles after the block closes. The ring therefore never holds more than one block
+and 4 more items, 20 of its 64 entries.
 
 Memories
 --------
@@ -94,9 +95,30 @@ Output FIFO     128 x 66 bits                    two 1R1W banks of 64 words
 Latency
 -------
 
-A trailer's item waits in the ring behind at most the samples of two blocks (31 items),
-plus the selection latency of the last block's option, and each other stage adds a
-fixed delay. The sum is within the 100 cycles that the specification allows.
+Each stage but the selector has a fixed delay, in cycles from its input to its output:
+
+====================  =====  =============================================================
+Unit                  Delay  Notes
+====================  =====  =============================================================
+``vhc_pc_frame``      1      The closing item of a closing header comes 1 cycle after the
+                             handshake and the header's own item 1 cycle later.
+``vhc_pc_predict``    4      Every kind of item
+``vhc_pc_select``     4      A header or trailer with nothing waiting ahead of it. A
+                             block's option is known 5 cycles after the item that closes
+                             the block, and its first sample leaves 8 cycles after it.
+``vhc_pc_code``       3
+``vhc_pc_pack``       3
+``vhc_pc_egress``     2      From a packer word to ``m_axis_tvalid`` with the FIFO empty,
+                             5 through the banks
+====================  =====  =============================================================
+
+The slowest trailer closes a short block of 15 samples that follows a full block with no
+gap. The full block's option is known when the short block's fifth sample arrives, so its
+16 samples and the short block's 15 leave the selector one a cycle, and the trailer
+leaves 23 cycles after it entered. With the output ready, the final word then reaches
+``m_axis`` about 36 cycles after the trailer's handshake. The stream tests measure 38
+cycles at worst (``make test``, ``test_pc_stream.py``), against the 100 cycles of the
+specification.
 
 Verification
 ------------

@@ -245,18 +245,18 @@ with n mod 16 samples. A view with no samples has no block.
 
 Each block begins with a 5-bit option code. The codes are:
 
-=======  ========  ===================================================================
-Code     Option    Meaning
-=======  ========  ===================================================================
-0 to 23  Rice k    Each sample is coded with the Rice code of parameter k = code
-24       RAW       Each sample is coded as the 24 bits of m
-25       ZERO      Every m of the block is 0 and every side field equals the one
-                   before it. Nothing follows the code.
-26       SHORT     Precedes a short block: a 4-bit sample count (1 to 15), then the
-                   block's own option code (0 to 25)
-27       END       Ends the view's bitstream: the status follows
-28 to 31           Not used
-=======  ========  ===================================================================
+========  ========  ===================================================================
+Code      Option    Meaning
+========  ========  ===================================================================
+0 to 23   Rice k    Each sample is coded with the Rice code of parameter k = code
+24        RAW       Each sample is coded as the 24 bits of m
+25        ZERO      Every m of the block is 0 and every side field equals the one
+                    before it. Nothing follows the code.
+26        SHORT     Precedes a short block: a 4-bit sample count (1 to 15), then the
+                    block's own option code (0 to 25)
+27        END       Ends the view's bitstream: the status follows
+28 to 31            Not used
+========  ========  ===================================================================
 
 The Rice code of m with parameter k takes q = m >> k. If q < 16 the codeword is q one
 bits, a zero bit and the k low bits of m, (q + 1 + k) bits in all. If q >= 16 it is the
@@ -475,9 +475,9 @@ Where requests meet
 =================================================  ====================================
 Meeting                                            Outcome
 =================================================  ====================================
-``ROW_LEN``, ``CTRL.FORCE_RAW`` or ``CTRL.ENABLE``  The header keeps the old value. A
-written in the cycle of a header's handshake       header in any later cycle takes the
-                                                   new one.
+``ROW_LEN``, ``CTRL.FORCE_RAW`` or                 The header keeps the old value. A
+``CTRL.ENABLE`` written in the cycle of a          header in any later cycle takes the
+header's handshake                                 new one.
 A header closes an open view while the output      The header is accepted when
 stalls                                             ``s_axis_tready`` is high. Ready then
                                                    stays low until there is room for the
