@@ -19,3 +19,10 @@ rtl/chk/vhc_pc_bind_egress.sv
 rtl/chk/vhc_pc_bind_ctrl.sv
 rtl/chk/vhc_pc_bind_top.sv
 rtl/chk/vhc_pc_bind_cover.sv
+rtl/chk/vhc_pc_egress_proof_chk.sv
+rtl/chk/vhc_pc_credit_proof_chk.sv
+rtl/chk/vhc_pc_pack_proof_chk.sv
+rtl/chk/vhc_pc_select_choice_proof_chk.sv
+rtl/chk/vhc_pc_bind_egress_proof.sv
+rtl/chk/vhc_pc_bind_pack_proof.sv
+rtl/chk/vhc_pc_bind_select_choice_proof.sv
