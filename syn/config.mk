@@ -7,22 +7,30 @@ VHC_BUILD ?= se
 VHC_NUM_CONV ?= 512
 VHC_FILE_LIST ?= $(VHC_ROOT)/rtl/vhc_$(VHC_BUILD).f
 
-# Select a unit for layout unit by unit; empty selects the whole build
-VHC_UNIT ?=
-VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
+# Name the units of the top level
+VHC_UNITS = ingest correct badchan egress table_mgr capture tracker ctrl
 VHC_SET_UNITS = ingest correct table_mgr capture tracker ctrl
+VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
+
+# Select the design: block.mk sets a unit, otherwise the build's top level. With
+# VHC_HARDEN 1 the top level takes every unit as a hardened block.
+VHC_UNIT ?=
+VHC_HARDEN ?= 0
 
 export PLATFORM = asap7
 ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_$(VHC_BUILD)
 export VERILOG_TOP_PARAMS = NUM_CONV $(VHC_NUM_CONV)
+ifeq ($(VHC_HARDEN),1)
+export BLOCKS = $(addprefix vhc_,$(VHC_UNITS))
+endif
 else
 export DESIGN_NAME = vhc_$(VHC_UNIT)
 ifneq ($(filter $(VHC_UNIT),$(VHC_SET_UNITS)),)
 export VERILOG_TOP_PARAMS = NUM_SETS $(VHC_NUM_SETS) NUM_CONV $(VHC_NUM_CONV)
 endif
 endif
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Read sources from the file list, which names them relative to the repository root
 export VERILOG_FILES = $(addprefix $(VHC_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*$$::' $(VHC_FILE_LIST))))
@@ -37,26 +45,34 @@ export ADDER_MAP_FILE :=
 
 # Declare every macro that the RAM wrappers can instantiate
 VHC_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+VHC_MACRO_LIBS = $(foreach macro,$(VHC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(VHC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(VHC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Name the hardened blocks' timing models per corner. The flow's block list expects one
+# typical model, which generate_abstract does not write when corners are set, so the
+# list of additional models is fixed here and not extended by the flow.
+VHC_BLOCK_STEMS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block))
+override ADDITIONAL_LIBS = $(VHC_MACRO_LIBS) $(addsuffix _WC.lib,$(VHC_BLOCK_STEMS))
+export ADDITIONAL_LIBS
 
 # Time at the slow corner and keep the fast corner for hold
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(VHC_MACRO_LIBS) $(addsuffix _WC.lib,$(VHC_BLOCK_STEMS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(VHC_MACRO_LIBS) $(addsuffix _BC.lib,$(VHC_BLOCK_STEMS))
 
 # Use at most four threads
 export NUM_CORES ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
-# Floorplan and placement for layout at reduced size
+# Floorplan and placement; block.mk sets the utilization per unit. The top level keeps
+# wide halos, because every wire between units runs in the channels between the blocks.
+ifneq ($(BLOCKS),)
+export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION ?= 50
+else
+export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
-
-# Allow hold repair the buffers that zero minimum port delays need
-export VHC_MAX_BUFFER_PERCENT ?= 100
-export PRE_CTS_TCL = $(VHC_ROOT)/syn/repair_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/repair_hold.tcl
