@@ -8,8 +8,6 @@ PYTEST_ARGS ?=
 MUTANT_ARGS ?=
 FORMAL_ARGS ?=
 SYNTH_FLOW_ARGS ?=
-PNR_UNITS_se ?= ingest correct badchan egress table_mgr capture tracker ctrl
-PNR_UNITS_de ?= ingest correct table_mgr capture tracker ctrl
 PNR_FLOW_ARGS ?=
 GL_PNR_DIR ?= build/pnr
 GL_STAGE ?= 6_final
@@ -52,7 +50,7 @@ pnr:
 	  exit 1; \
 	fi
 	status=0; \
-	$(foreach build,$(BUILDS),$(foreach unit,$(PNR_UNITS_$(build)),syn/run_pnr.sh $(build) $(unit) $(PNR_FLOW_ARGS) || status=1; )) \
+	for build in $(BUILDS); do syn/run_pnr.sh $$build $(PNR_FLOW_ARGS) || status=1; done; \
 	exit $$status
 
 gl:

@@ -43,5 +43,14 @@ foreach net [$block getNets] {
 }
 puts $out "signal_nets $signal_nets"
 puts $out "unrouted_nets $unrouted"
+
+# Count the buffers that hold repair inserted, which it names hold<n>
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if { [regexp {(^|/)hold[0-9]+$} [$inst getName]] } {
+    incr hold_buffers
+  }
+}
+puts $out "hold_buffers $hold_buffers"
 close $out
 puts "Corner report written to $report_file"

@@ -14,7 +14,7 @@ CORNER_LINE = re.compile(
     r"^corner (?P<corner>\w+) (?P<check>setup|hold) worst_slack_ps (?P<worst>-?[\d.]+) "
     r"total_negative_slack_ps (?P<total>-?[\d.]+)$"
 )
-COUNT_LINE = re.compile(r"^(?P<key>signal_nets|unrouted_nets) (?P<value>\d+)$")
+COUNT_LINE = re.compile(r"^(?P<key>signal_nets|unrouted_nets|hold_buffers) (?P<value>\d+)$")
 
 METRICS = {
     "std_cells": "finish__design__instance__count__stdcell",
@@ -75,10 +75,42 @@ def read_corners(path: Path) -> tuple[dict[tuple[str, str], tuple[float, float]]
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise ReportError(f"{path.name} has no {check} figure at {corner}")
-    for key in ("signal_nets", "unrouted_nets"):
+    for key in ("signal_nets", "unrouted_nets", "hold_buffers"):
         if key not in counts:
             raise ReportError(f"{path.name} has no {key} line")
     return slacks, counts
+
+
+def read_clock(path: Path) -> tuple[dict[str, tuple[float, float]], int]:
+    """Rising-edge insertion delay range per corner and the sink count of the clock tree."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    latencies = {}
+    sinks = None
+    corner = None
+    edge = None
+    for line in path.read_text().splitlines():
+        heading = re.match(r"^Clock latency at (\w+)$", line)
+        if heading:
+            corner = heading[1]
+            edge = None
+            continue
+        if re.match(r"^\s*(rise|fall) -> (rise|fall)\s*$", line):
+            edge = line.split()[0]
+            continue
+        total = re.match(r"^\s*(-?[\d.]+)\s+(-?[\d.]+) latency$", line)
+        if total and corner and edge == "rise":
+            latencies[corner] = (float(total[1]), float(total[2]))
+            continue
+        count = re.match(r"^clock_sinks (\d+)$", line)
+        if count:
+            sinks = int(count[1])
+    for corner in CORNERS:
+        if corner not in latencies:
+            raise ReportError(f"{path.name} has no rising-edge clock latency at {corner}")
+    if sinks is None:
+        raise ReportError(f"{path.name} has no clock_sinks line")
+    return latencies, sinks
 
 
 def count_drc_entries(path: Path) -> int:
@@ -92,6 +124,7 @@ def main() -> int:
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--corner-report", type=Path, required=True)
+    parser.add_argument("--clock-report", type=Path, required=True)
     parser.add_argument("--design", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--num-conv", required=True)
@@ -102,6 +135,7 @@ def main() -> int:
         route = pick(load_json(args.logs / "5_2_route.json"), ROUTE_METRICS, "5_2_route.json")
         drc_entries = count_drc_entries(args.reports / "5_route_drc.rpt")
         slacks, counts = read_corners(args.corner_report)
+        latencies, sinks = read_clock(args.clock_report)
     except ReportError as error:
         print(f"pnr_report: {args.build} {args.design}: {error}", file=sys.stderr)
         return 2
@@ -119,6 +153,11 @@ def main() -> int:
     print(f"  router DRC violations     {int(route['drc_errors']):>10} ({drc_entries} in the DRC report)")
     print(f"  antenna violating nets    {int(route['antenna_nets']):>10}")
     print(f"  unrouted signal nets      {counts['unrouted_nets']:>10} of {counts['signal_nets']}")
+    share = 100.0 * counts["hold_buffers"] / logic_cells if logic_cells else 0.0
+    print(f"  hold buffers              {counts['hold_buffers']:>10} ({share:.1f}% of the cells without tap cells)")
+    for corner in CORNERS:
+        low, high = latencies[corner]
+        print(f"  clock insertion at {corner:<2}    {low:>6.1f} to {high:.1f} ps over {sinks} sinks, after clock tree synthesis")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             worst, total = slacks[(corner, check)]

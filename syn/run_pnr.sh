@@ -1,23 +1,43 @@
 #!/usr/bin/env bash
-# Place and route one build at reduced size
+# Lay out one build from hardened units
 set -euo pipefail
 
-if [ $# -lt 2 ]; then
-  echo "usage: $0 se|de unit [flow variable=value ...]" >&2
+if [ $# -lt 1 ]; then
+  echo "usage: $0 se|de [unit ... | top ...] [flow variable=value ...]" >&2
   exit 1
 fi
 build=$1
-unit=$2
-shift 2
-if [[ ! $build =~ ^[a-z0-9_]+$ ]] || [[ ! $unit =~ ^[a-z0-9_]+$ ]]; then
-  echo "run_pnr: bad build or unit name '$build' '$unit'" >&2
+shift
+if [[ ! $build =~ ^(se|de)$ ]]; then
+  echo "run_pnr: unknown build '$build'" >&2
   exit 1
+fi
+
+# Units, largest first, then the top level; badchan and egress have no set parameter, so DE
+# takes them from SE
+se_units=(capture correct table_mgr ingest tracker ctrl badchan egress)
+shared_units=(badchan egress)
+
+steps=()
+flow_args=()
+for arg in "$@"; do
+  if [[ $arg == *=* ]]; then
+    flow_args+=("$arg")
+  elif [[ $arg =~ ^[a-z_]+$ ]]; then
+    steps+=("$arg")
+  else
+    echo "run_pnr: bad argument '$arg'" >&2
+    exit 1
+  fi
+done
+if [ ${#steps[@]} -eq 0 ]; then
+  steps=("${se_units[@]}" top)
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 num_conv=${VHC_PNR_NUM_CONV:-16}
-work=$root/build/pnr/$build/$unit
-design=vhc_$unit
+work=$root/build/pnr/$build
+top=vhc_$build
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "run_pnr: FLOW_HOME does not point to the OpenROAD flow" >&2
@@ -28,27 +48,94 @@ fi
 export TMPDIR=/tmp
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  VHC_BUILD="$build" VHC_UNIT="$unit" VHC_NUM_CONV="$num_conv" "$@")
+  VHC_BUILD="$build" VHC_NUM_CONV="$num_conv" VHC_HARDEN=1 "${flow_args[@]}")
 
-# Start from an empty build folder
-echo "run_pnr: cleaning $work"
-rm -rf "$work"
-mkdir -p "$work"
+# Run a report script of this project on a finished design
+run_script() {
+  local design=$1 nickname=$2 script=$3
+  if [ "$design" = "$top" ]; then
+    "${flow[@]}" run RUN_SCRIPT="$root/syn/$script" RUN_LOG_NAME_STEM="${script%.tcl}"
+  else
+    "${flow[@]}" DESIGN_CONFIG="$root/syn/block.mk" DESIGN_NAME="$design" DESIGN_NICKNAME="$nickname" \
+      run RUN_SCRIPT="$root/syn/$script" RUN_LOG_NAME_STEM="${script%.tcl}"
+  fi
+}
 
-# Run the whole flow to the final layout
-echo "run_pnr: ${flow[*]}"
-"${flow[@]}"
+# Time the corners, measure the clock tree and summarize one design
+report() {
+  local design=$1 nickname=$2
+  local summary=$work/summary
+  mkdir -p "$summary"
+  echo "run_pnr: reporting $nickname"
+  VHC_CORNER_REPORT=$summary/$nickname.corners.txt run_script "$design" "$nickname" corner_report.tcl
+  VHC_CLOCK_REPORT=$summary/$nickname.clock.txt run_script "$design" "$nickname" clock_report.tcl
+  python3 "$root/syn/pnr_report.py" \
+    --reports "$work/reports/asap7/$nickname/base" \
+    --logs "$work/logs/asap7/$nickname/base" \
+    --corner-report "$summary/$nickname.corners.txt" \
+    --clock-report "$summary/$nickname.clock.txt" \
+    --design "$design" \
+    --build "$build" \
+    --num-conv "$num_conv" | tee "$summary/$nickname.txt"
+}
 
-# Time each corner and count unrouted nets on the final layout
-corner_report=$work/corner_report.txt
-echo "run_pnr: ${flow[*]} run RUN_SCRIPT=$root/syn/corner_report.tcl"
-VHC_CORNER_REPORT=$corner_report "${flow[@]}" run RUN_SCRIPT="$root/syn/corner_report.tcl"
+status=0
+for step in "${steps[@]}"; do
+  # Assemble the top level from the hardened units
+  if [ "$step" = top ]; then
+    echo "run_pnr: cleaning the top level $top"
+    for kind in results logs reports objects; do
+      rm -rf "$work/$kind/asap7/$top"
+    done
+    echo "run_pnr: ${flow[*]}"
+    if ! "${flow[@]}"; then
+      echo "run_pnr: $build: layout of $top failed" >&2
+      status=1
+      continue
+    fi
+    report "$top" "$top" || status=1
+    continue
+  fi
 
-# Read the flow's reports
-python3 "$root/syn/pnr_report.py" \
-  --reports "$work/reports/asap7/$design/base" \
-  --logs "$work/logs/asap7/$design/base" \
-  --corner-report "$corner_report" \
-  --design "$design" \
-  --build "$build" \
-  --num-conv "$num_conv" | tee "$work/pnr_summary.txt"
+  design=vhc_$step
+  nickname=${top}_$design
+  if [[ ! " ${se_units[*]} " =~ " $step " ]]; then
+    echo "run_pnr: unknown unit '$step'" >&2
+    exit 1
+  fi
+
+  # Take a unit without a set parameter from the SE layout
+  if [ "$build" = de ] && [[ " ${shared_units[*]} " =~ " $step " ]]; then
+    source_nickname=vhc_se_$design
+    lef=$root/build/pnr/se/results/asap7/$source_nickname/base/$design.lef
+    if [ ! -f "$lef" ]; then
+      echo "run_pnr: de: $design is taken from SE, but $lef does not exist" >&2
+      status=1
+      continue
+    fi
+    echo "run_pnr: de: taking $design from SE"
+    for kind in results logs reports objects; do
+      mkdir -p "$work/$kind/asap7"
+      rm -rf "${work:?}/$kind/asap7/$nickname"
+      ln -s "$root/build/pnr/se/$kind/asap7/$source_nickname" "$work/$kind/asap7/$nickname"
+    done
+    mkdir -p "$work/summary"
+    cp "$root/build/pnr/se/summary/$source_nickname.txt" "$work/summary/$nickname.txt"
+    continue
+  fi
+
+  # Harden the unit through the flow's block rule, which runs it to generate_abstract
+  echo "run_pnr: cleaning $nickname"
+  for kind in results logs reports objects; do
+    rm -rf "$work/$kind/asap7/$nickname"
+  done
+  lef=$work/results/asap7/$nickname/base/$design.lef
+  echo "run_pnr: ${flow[*]} $lef"
+  if ! "${flow[@]}" "$lef"; then
+    echo "run_pnr: $build: layout of $design failed" >&2
+    status=1
+    continue
+  fi
+  report "$design" "$nickname" || status=1
+done
+exit $status

@@ -37,7 +37,6 @@ BUILDS = ("se", "de")
 # Units of the top level that can be laid out alone, and those without a set parameter
 UNITS = ("ingest", "correct", "badchan", "egress", "table_mgr", "capture", "tracker", "ctrl")
 SHARED_UNITS = ("badchan", "egress")
-GLUE_FILES = ("vhc_pkg.sv", "vhc_rst_sync.sv", "vhc_top.sv")
 PORT_MISMATCH = re.compile(r"Port \d+ \(\w+\) of \w+ expects \d+ bit\(s\), given \d+")
 
 RAM_CHECK = GL_DIR / "ram_models_tb.sv"
@@ -66,30 +65,25 @@ def netlist_path(folder: Path, design: str, stage: str) -> Path:
 
 
 def find_netlists(pnr_dir: Path, build: str, stage: str) -> dict[str, Path]:
-    """The netlist of the whole build, or else one netlist per unit of the top level.
+    """The routed top level with the final netlists of its hardened units.
 
-    A unit without a set parameter is laid out in one build only, so the other build's
-    folders are searched for it too.
+    The top level's netlist instantiates each unit as a block, whose own netlist sits in the
+    block's folder of the same layout, as the flow names it after the top level and the unit.
     """
-    whole = netlist_path(pnr_dir / build, f"vhc_{build}", stage)
-    if whole.is_file():
-        return {build: whole}
-    netlists = {}
+    folder = pnr_dir / build
+    top = netlist_path(folder, f"vhc_{build}", stage)
+    if not top.is_file():
+        raise GateLevelError(f"{build}: no {stage}.v of the top level at {top}; run make pnr first or point GL_PNR_DIR elsewhere")
+    netlists = {build: top}
     missing = []
-    builds = [build] + [other for other in BUILDS if other != build]
     for unit in UNITS:
-        searched = builds if unit in SHARED_UNITS else [build]
-        found = [netlist_path(pnr_dir / name / unit, f"vhc_{unit}", stage) for name in searched]
-        found = [path for path in found if path.is_file()]
-        if found:
-            netlists[unit] = found[0]
+        found = netlist_path(folder, f"vhc_{build}_vhc_{unit}", stage)
+        if found.is_file():
+            netlists[unit] = found
         else:
             missing.append(unit)
     if missing:
-        raise GateLevelError(
-            f"{build}: no {stage}.v under {pnr_dir} for the whole build ({whole}) or for the units "
-            f"{', '.join(missing)}; run make pnr first or point GL_PNR_DIR elsewhere"
-        )
+        raise GateLevelError(f"{build}: no {stage}.v under {folder} for the units {', '.join(missing)}")
     return netlists
 
 
@@ -113,7 +107,9 @@ def defined_modules(paths) -> set[str]:
     return names
 
 
-def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], parameters: dict | None = None) -> dict:
+def prepare_netlist(
+    source: Path, top: str, target: Path, models: list[Path], parameters: dict | None = None, blocks: frozenset = frozenset()
+) -> dict:
     """Check that every cell has a model and give the flops an ideal clock; returns a summary.
 
     Zero-delay simulation would race wherever a clock-tree buffer chain is longer than the
@@ -121,7 +117,8 @@ def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], pa
     are connected to clk. Clock timing is the static timing run's job.
 
     A unit netlist gets the parameters that the top level passes to it, with a check at time
-    zero that they have the values the netlist was built with.
+    zero that they have the values the netlist was built with. The top level's netlist
+    instantiates the hardened units, named in blocks, whose clock pins are clock loads too.
     """
     text = source.read_text(errors="replace")
     if not re.search(rf"^\s*module\s+{top}\b", text, re.M):
@@ -137,7 +134,7 @@ def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], pa
         instances.append((match, cell, name, pins))
 
     # Require a model for every cell type
-    known = defined_modules(models + MODEL_FILES)
+    known = defined_modules(models + MODEL_FILES) | blocks
     cells = {}
     for _, cell, _, _ in instances:
         cells[cell] = cells.get(cell, 0) + 1
@@ -174,7 +171,7 @@ def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], pa
             clock_loads += 1
             # Dummy loads that balance the clock tree have their input on it and nothing else
             functional = any(net not in clock_nets for net in pins.values())
-            if functional and not cell.startswith(("DFF", "fakeram", "fakeregfile")):
+            if functional and not cell.startswith(("DFF", "fakeram", "fakeregfile")) and cell not in blocks:
                 other_loads.append(f"{cell} {name}")
 
             def on_clock(pin_match):
@@ -201,7 +198,7 @@ def prepare_netlist(source: Path, top: str, target: Path, models: list[Path], pa
     target.write_text(netlist)
 
     sequential = sum(count for cell, count in cells.items() if cell.startswith("DFF"))
-    macros = {cell: count for cell, count in cells.items() if cell.startswith("fake")}
+    macros = {cell: count for cell, count in cells.items() if cell.startswith("fake") or cell in blocks}
     physical = {cell: count for cell, count in cells.items() if cell.startswith(("TAP", "FILL", "DECAP"))}
     return {
         "instances": len(instances),
@@ -259,6 +256,7 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
 
     # Prepare each netlist
     prepared = []
+    blocks = frozenset(f"vhc_{design}" for design in netlists if design != build)
     for design, netlist in netlists.items():
         module = f"vhc_{design}"
         print(f"gl: {build}: reading {netlist}", flush=True)
@@ -266,7 +264,7 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
         unit_parameters = None
         if design in UNITS and design not in SHARED_UNITS:
             unit_parameters = {"NUM_SETS": 2 if build == "de" else 1, "NUM_CONV": num_conv}
-        summary = prepare_netlist(netlist, module, target, models, unit_parameters)
+        summary = prepare_netlist(netlist, module, target, models, unit_parameters, blocks if design == build else frozenset())
         prepared.append(target)
         print(
             f"gl: {build}: {module}: {summary['instances']} cells, {summary['sequential']} flops, "
@@ -277,15 +275,8 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
         if summary["other_clock_loads"]:
             loads = summary["other_clock_loads"]
             raise GateLevelError(f"{module}: clock reaches cells that are not flops or macros: {', '.join(loads[:10])}")
-
-    # Wire unit netlists with the top level's own RTL
-    glue = []
-    parameters = {}
-    if build not in netlists:
-        glue = [REPO_DIR / "rtl" / name for name in GLUE_FILES] + [REPO_DIR / "rtl" / f"{top}.sv"]
-        parameters = {"NUM_CONV": num_conv}
-        names = ", ".join(path.name for path in glue)
-        print(f"gl: {build}: {len(netlists)} unit netlists wired by {names}", flush=True)
+    if blocks:
+        print(f"gl: {build}: {len(blocks)} unit netlists wired by the top level's netlist", flush=True)
 
     # Compile with the cell and macro models
     log_path = build_dir / "build.log"
@@ -293,9 +284,9 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     runner = cocotb_runner.get_runner("icarus")
     try:
         runner.build(
-            sources=[*glue, *prepared, *models, *MODEL_FILES],
+            sources=[*prepared, *models, *MODEL_FILES],
             hdl_toplevel=top,
-            parameters=parameters,
+            parameters={},
             build_dir=build_dir / "sim",
             always=True,
             timescale=("1ns", "1ps"),
