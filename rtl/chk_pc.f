@@ -26,3 +26,5 @@ rtl/chk/vhc_pc_select_choice_proof_chk.sv
 rtl/chk/vhc_pc_bind_egress_proof.sv
 rtl/chk/vhc_pc_bind_pack_proof.sv
 rtl/chk/vhc_pc_bind_select_choice_proof.sv
+rtl/chk/vhc_pc_select_ring_proof_chk.sv
+rtl/chk/vhc_pc_bind_select_ring_proof.sv
