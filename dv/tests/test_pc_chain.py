@@ -14,7 +14,7 @@ from model.vhc_pc_model import PcStreamModel
 from tb.apb import ApbMaster
 from tb.axis import AxisSink
 from tb.env import VhcEnv
-from tb.runner import REPO_DIR, SimConfig, read_filelist, run_test
+from tb.runner import SimConfig, read_filelist, rtl_dir, run_test
 from test_stream import extreme_codes, random_tables, set_bits
 
 MODULE = Path(__file__).stem
@@ -26,24 +26,24 @@ PC_CTRL_ENABLE = 1
 PC_DRAIN_LIMIT = 20_000
 
 
-def _names(list_name: str, prefix: str) -> tuple[str, ...]:
-    """Entries of a file list, relative to the folder that the runner resolves them from."""
+def _names(list_name: str, folder: str) -> tuple[str, ...]:
+    """Entries of a file list, relative to the folder below rtl/ that the runner resolves them from."""
     names = []
-    for path in read_filelist(REPO_DIR / "rtl" / list_name):
-        name = path.relative_to(REPO_DIR / prefix).as_posix()
+    for path in read_filelist(rtl_dir() / list_name):
+        name = path.relative_to(rtl_dir() / folder).as_posix()
         if name not in names:
             names.append(name)
     return tuple(names)
 
 
 def chain_config() -> SimConfig:
-    rtl = _names("vhc_se.f", "rtl")
-    rtl += tuple(name for name in _names("vhc_pc.f", "rtl") if name not in rtl)
+    rtl = _names("vhc_se.f", ".")
+    rtl += tuple(name for name in _names("vhc_pc.f", ".") if name not in rtl)
     # Leave out the compressor's binds of the shared library modules, because the engine's
     # binds already reach its instances and a second bind of one instance name does not build
-    checkers = _names("chk.f", "rtl/chk")
+    checkers = _names("chk.f", "chk")
     checkers += tuple(
-        name for name in _names("chk_pc.f", "rtl/chk") if name not in checkers and name != "vhc_pc_bind_common.sv"
+        name for name in _names("chk_pc.f", "chk") if name not in checkers and name != "vhc_pc_bind_common.sv"
     )
     return SimConfig(
         name=f"pc_chain_c{NUM_CONV}",
