@@ -13,7 +13,9 @@ passed (see known issues). Every feature below is built and tested, and no data
 corruption or hang is known.
 
 It ships in two builds from one RTL: SE (`vhc_se`, one table set) and DE (`vhc_de`, two
-sets selected per view by the kV tag, for fast kV switching).
+sets selected per view by the kV tag, for fast kV switching). Its first companion block,
+the projection compressor (`vhc_pc_top`), compresses the engine's output without loss for
+the slip-ring link and is described in its own section below.
 
 ```
  AXIS in ─> vhc_ingest ─> input FIFO ─> vhc_correct ─> vhc_badchan ─> vhc_egress ─> AXIS out
@@ -37,6 +39,8 @@ sets selected per view by the kV tag, for fast kV switching).
 - `doc/design_review.rst`: the faults found in the plan and the tests that cover them.
 - `doc/signoff.rst`: what each check of the release flow gave, and what was not run.
 - `include/vhc_regs.h`: the register header for software.
+- `doc/pc_interface.rst`, `doc/pc_architecture.rst` and `include/vhc_pc_regs.h`: the
+  same for the projection compressor (below).
 
 ## Features
 
@@ -70,14 +74,14 @@ make lint test elab coverage mutants formal
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
-| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. Top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. Set `VHC_COVERAGE=0` for faster local runs. |
-| `make elab` | Yosys reads both builds at 4 and 512 converters and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file and in total, and fails below 90% lines or branches or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the compressor, with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
+| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. The engine's top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. The compressor's tests (`test_pc_*.py`, `dv/units/pc_*`) run at its default `MAX_ROW_LEN` of 256, and at 4,095 and 128 where a test needs it. Set `VHC_COVERAGE=0` for faster local runs. |
+| `make elab` | Yosys reads both builds at 4 and 512 converters, and the compressor with `MAX_ROW_LEN` 256 and 4,095, and fails on any latch, combinational loop, undriven or multiply driven net. |
+| `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file, in total and per block, and fails when the engine or the compressor is below 90% of its lines or branches, or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
 | `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. Only a failing test or the testbench's cycle watchdog counts as a kill. |
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
-| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012 and M025). Not part of CI. |
-| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). Not part of CI. |
+| `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
+| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor. Not part of CI. |
 | `make pnr` | Lays out each unit of both builds at 16 converters from `syn/config.mk` and `syn/constraints.sdc`, then reads the flow's reports with `syn/pnr_report.py`. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and the stream test with tables. Not part of CI. |
 
@@ -176,3 +180,114 @@ tree is built.
   delay whose two assumptions are proved separately. A view's trailer leaving within 161
   cycles of entering the input FIFO, with the output always ready, is a sum of proved
   bounds, not one proof.
+
+## Projection compressor
+
+The projection compressor (`vhc_pc_top`) is the first companion block. It takes the
+calibration engine's output stream and compresses it without loss for the slip-ring
+link, at one sample per clock at 480 MHz. Each sample is predicted from its neighbours
+with the median edge predictor, and the residuals are Rice-coded in blocks of 16 with the
+cheapest of 26 options per block. Every view becomes one packet with its own geometry
+and CRC-32, so a packet decodes alone and a packet lost on the link costs one view. The
+block is usable alone: it has its own file list (`rtl/vhc_pc.f`, checkers in
+`rtl/chk_pc.f`), specification, registers and tests, and shares only the RAM wrapper,
+the CRC step and the reset synchronizer with the engine.
+
+Version 1.0 release candidate. It is not released as 1.0 because it has not been laid
+out and its gate-level netlist has not been simulated (see its known issues). Every
+feature below is built and tested, and no data corruption or hang is known.
+
+```
+ AXIS in ─> frame ─> predict ─> select ─> code ─> pack ─> egress ─> AXIS out
+ (32b)      views,   row buffer, costs,    code-   bit     output     (64b)
+            orphans, MED,        option,   words,  packer, FIFO
+            credits  residual,   sample    side    CRC-32  (128 words
+                     zigzag      ring      bits            + skid)
+              ▲                                              │
+              └───────────────── credit return ──────────────┘
+ APB4 ─> vhc_pc_ctrl: registers, counters, interrupt
+```
+
+Documents: `doc/pc_interface.rst` (ports, packet format, bitstream with worked examples,
+bounds, registers, events and meetings), `doc/pc_architecture.rst` (units, flow control,
+sample ring, stage delays) and `include/vhc_pc_regs.h` (register header).
+
+Features:
+- AXI4-Stream input in the engine's output format (header, samples of a 24-bit value and
+  an 8-bit side field, trailer) and a 64-bit AXI4-Stream output of packets, TUSER on a
+  packet's first word and TLAST on its last.
+- Framing with orphan beats dropped and counted, a header that closes an open view as
+  unterminated, a 65,535-sample limit per view, and views taken whole or dropped whole
+  by the enable bit, which is sampled only at a header. ROW_LEN (2 to `MAX_ROW_LEN`) and
+  FORCE_RAW are also taken per view.
+- Median edge prediction from a one-row buffer, modulo residual and zigzag map; Rice
+  options k = 0 to 23 with a 40-bit escape, RAW, ZERO, SHORT last blocks and END with
+  the view's status; side fields coded by change bits.
+- Costs of every option computed in parallel as the samples pass, the cheapest chosen
+  with a fixed tie rule, and a sample ring that holds each block until its option is
+  known, so gaps in the input and late trailers never release a sample early.
+- Output room reserved per input beat (one word, three for a trailer), a two-word FIFO
+  write port and a skid word, so a long output stall stops the input and loses nothing.
+- APB4 registers, 12 saturating event counters (width `COUNT_W`, 32 in the product) with
+  interrupt status and one level interrupt.
+
+`MAX_ROW_LEN` (default 256) sizes the row buffer. `make lint` and `make elab` check the
+compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
+
+### Measured results
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Lossless | every input word back bit-exact from the model decoder | every packet of every test equal word for word to the model encoder and decoded back to its input words, side fields included, malformed views included | `make test` (`test_pc_*.py`) |
+| Throughput | one input beat a cycle, views of 16 samples or more, output ready low in 10% of cycles at random, input ready always high | input ready high in every cycle over 40,440 beats of full-range white noise with random side fields and about 24,000 beats of phantom data (output ready low in 9.8% of cycles) | `make test` (`test_pc_stream.py`, throughput) |
+| Long output stalls | input ready low, nothing lost | 101 packets through stalls, input ready low for 23,946 cycles, every word accounted for | `make test` (`test_pc_stream.py`) |
+| Latency | final word within 100 cycles of the trailer's handshake, output ready | worst 38, mean 35 cycles over 280 views | `make test` (`test_pc_stream.py`, latency) |
+| Block bound | no block over 534 bits | worst full block 534 bits, short block 510, sample 64 bits (model, constructed cases); worst-case data 33.35 bits a sample (white noise, random side fields) | `make test` (`dv/model/test_pc_model_selfcheck.py`, `test_pc_stream.py`) |
+| Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 64 cover points hit (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) | `make coverage` |
+| Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
+| Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 4 proofs. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Bounded at 18 cycles: the sample ring's bound, option queue and entry order (see known issues) | `make formal` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +848 ps before placement, data pins only; 42,422 standard cells (7,084 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,320 um^2 | `make synth BUILDS=pc` |
+| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not run | `make pnr` |
+| Gate level | reset from X and one stream test on the routed netlist | not run | `make gl` |
+
+Compression, as packet bits over input bits (headers and trailers included), for one
+view per class with `ROW_LEN` 128. There is no ratio target, and no data class is tuned
+to a ratio.
+
+| Data class | Ratio | Payload bits a sample |
+|---|---|---|
+| phantom projection with Poisson noise | 0.372 | 11.8 |
+| flat (air) view | 0.417 | 13.3 |
+| dark view | 0.148 | 4.6 |
+| white noise over the full range | 1.044 | 33.35 |
+| constant view | 0.013 | 0.32 |
+| alternating extremes | 0.019 | 0.50 |
+| random side fields | 0.656 | 20.9 |
+| sparse side fields | 0.386 | 12.3 |
+| escapes placed in blocks | 0.188 | 5.9 |
+
+These come from `make test` (`test_pc_stream.py`, compression ratio), which writes them
+to `pc_stream_results.json` in its run folder.
+
+### Known issues
+
+- The compressor has not been laid out and its gate-level netlist has not been
+  simulated, so its release line stays at release candidate. At about 42,000 standard
+  cells it is near the size that routes in reasonable time here, and the layout runs of
+  the calibration engine held the machine.
+- The sample-ring proof is bounded at 18 cycles from reset, which reaches short blocks
+  only, because a full block closes at cycle 17 at the earliest. The unbounded attempt
+  (per-entry invariants) did not finish in 30 minutes. The full-block case, the ring bound
+  of 21 entries and the option queue rest on the concurrent twin of that proof, which runs
+  in every simulation. By counting, 21 ring entries hold at most 7 closed blocks against
+  the queue's 8 entries.
+- The output FIFO stays within its two write ports and one skid word only because a
+  header always separates two trailers, which the frame unit guarantees. The egress
+  checker asserts the packer's word patterns and this order.
+- One branch of the output FIFO (banks full while the packer writes) cannot be reached
+  under the reservation rule, and it is the only line and branch of the compressor that
+  `make coverage` reports as not hit.
+- Rice 23 is never the chosen option, because Rice 22 or RAW always costs no more (the
+  specification shows why). Decoders accept it, and the option coverage leaves it out.
+- The register block repeats the calibration engine's APB logic instead of sharing a
+  module, so that the compressor depends on no unit of the engine.
