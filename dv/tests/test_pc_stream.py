@@ -469,3 +469,7 @@ def test_pc_stream_force_raw():
 
 def test_pc_stream_escapes():
     run_test(PC, MODULE, "stream_escapes", seed=named("pc_escapes"))
+
+
+def test_pc_stream_mixed():
+    run_test(PC, MODULE, "stream_mixed", seed=named("pc_mixed"))
