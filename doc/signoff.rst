@@ -29,10 +29,11 @@ Target               What the last run gave                                    S
                      bounded at 18 cycles
 ===================  ========================================================  ==========================
 
-On a clean clone of this release, less its last commits (the sample-ring proof, the
-chained test's file lists and documents), ``bash .ci/run`` passed in about 68 minutes on
-2 cores (``taskset``) while layout runs kept the other cores of the development machine
-busy. The test suite took 36 minutes of that, the mutant runs 28 and the proofs 4.
+On a clean clone, ``bash .ci/run`` passed in 2,583 s on 4 of the 8 cores of the
+development machine (``taskset``), while layout runs kept the other cores busy. The test
+suite took 1,151 s of that and the mutant runs 1,162 s. On 2 cores it passed in about 68
+minutes, on a commit that lacked only the sample-ring proof, the chained test's file
+lists and documents: 36 minutes of tests, 28 of mutant runs and 4 of proofs.
 
 Proofs
 ------

@@ -85,8 +85,9 @@ make lint test elab coverage mutants formal
 | `make pnr` | Lays out each unit of both builds at 16 converters from `syn/config.mk` and `syn/constraints.sdc`, then reads the flow's reports with `syn/pnr_report.py`. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and the stream test with tables. Not part of CI. |
 
-On a clean clone `bash .ci/run` took 23 minutes on 4 of the 8 cores of the development
-machine and 43 minutes on 2 cores, and passed both times.
+On a clean clone `bash .ci/run` passed in 43 minutes on 4 of the 8 cores of the
+development machine and in about 68 minutes on 2 cores (`taskset`, on a slightly earlier
+commit), both while layout runs kept the other cores busy.
 
 Layout runs unit by unit because the whole block is about 130,000 standard cells even at
 16 converters, far above the 40,000 cells that route in reasonable time and memory here.
