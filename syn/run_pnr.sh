@@ -36,6 +36,8 @@ fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 num_conv=${VHC_PNR_NUM_CONV:-16}
+# With VHC_PNR_RESUME=1 an interrupted design continues from its last finished stage
+resume=${VHC_PNR_RESUME:-0}
 work=$root/build/pnr/$build
 top=vhc_$build
 
@@ -83,10 +85,12 @@ status=0
 for step in "${steps[@]}"; do
   # Assemble the top level from the hardened units
   if [ "$step" = top ]; then
-    echo "run_pnr: cleaning the top level $top"
-    for kind in results logs reports objects; do
-      rm -rf "$work/$kind/asap7/$top"
-    done
+    if [ "$resume" != 1 ]; then
+      echo "run_pnr: cleaning the top level $top"
+      for kind in results logs reports objects; do
+        rm -rf "$work/$kind/asap7/$top"
+      done
+    fi
     echo "run_pnr: ${flow[*]}"
     if ! "${flow[@]}"; then
       echo "run_pnr: $build: layout of $top failed" >&2
@@ -125,10 +129,12 @@ for step in "${steps[@]}"; do
   fi
 
   # Harden the unit through the flow's block rule, which runs it to generate_abstract
-  echo "run_pnr: cleaning $nickname"
-  for kind in results logs reports objects; do
-    rm -rf "$work/$kind/asap7/$nickname"
-  done
+  if [ "$resume" != 1 ]; then
+    echo "run_pnr: cleaning $nickname"
+    for kind in results logs reports objects; do
+      rm -rf "$work/$kind/asap7/$nickname"
+    done
+  fi
   lef=$work/results/asap7/$nickname/base/$design.lef
   echo "run_pnr: ${flow[*]} $lef"
   if ! "${flow[@]}" "$lef"; then
