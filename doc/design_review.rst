@@ -192,3 +192,17 @@ Findings
      - ``test_corner_cases.py``: ``test_active_read_wait_full`` and
        ``test_active_read_wait_queued_full`` at 512 converters, and the read-wait
        assertions of the table port checker in every test.
+   * - L1
+     - Every port had a zero minimum delay against the ideal clock, while the flops
+       inside a unit see the propagated tree. Every path from a port to a flop then
+       needed about one clock insertion delay of hold buffering: 4,663 buffers in
+       ``vhc_correct`` (25% of its cells) and 17,604 in ``vhc_table_mgr``, whose
+       detailed placement then failed.
+     - high
+     - The minimum port delays model a neighbour on the same balanced clock tree. The
+       input minimum is the insertion delay plus the fastest clock-to-output at BC, and
+       the output minimum is minus the insertion delay (sign-off status, Layout
+       constraints).
+     - ``make pnr`` of SE: the final layout of ``vhc_table_mgr`` holds 2,315 hold
+       buffers (12.4% of its cells) and passes. Hold repair after clock tree synthesis
+       added 626 buffers to ``vhc_correct``, whose layout did not finish.

@@ -66,23 +66,75 @@ Implementation checks
 ===============  ==========================================================================
 Target           What was run
 ===============  ==========================================================================
-``make synth``   Both builds at 512 converters. Setup met at WC with +593 ps (SE) and
-                 +419 ps (DE) before placement. Hold at BC before clock tree and hold
-                 repair is -4.3 ps on about 50 endpoints in each build.
-``make pnr``     Not met for the block. The whole block is about 132,000 cells at 16
-                 converters, so it is laid out unit by unit. ``vhc_ingest`` passes:
-                 every net routed, no DRC violation, setup +791 ps (WC) and +1,253 ps
-                 (BC), hold +42.5 ps (WC) and +5.5 ps (BC). ``vhc_correct`` met setup
-                 and hold after global routing but did not finish detailed routing
-                 before the runs were stopped. ``vhc_table_mgr`` failed detailed
-                 placement after 17,604 hold buffers. The other units were not laid
-                 out.
-``make gl``      Passed on synthesized netlists at 16 converters: SE from the eight
-                 unit netlists, DE from the whole netlist. SE passed again with the
-                 routed ``vhc_ingest`` in place of its synthesized netlist. All 15
-                 control outputs are known from the first edge in reset when started
-                 from X, and two streamed views match the model sample for sample.
+``make synth``   Both builds at 512 converters, with the constraints in force before
+                 the port minimum delays and the clock uncertainty were added. Setup
+                 met at WC with +593 ps (SE) and +419 ps (DE) before placement. Hold at
+                 BC before clock tree and hold repair is -4.3 ps on about 50 endpoints
+                 in each build. Not run again with the current constraints.
+``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
+                 top level is laid out with the units as macros. In SE,
+                 ``vhc_table_mgr`` passes and ``vhc_egress`` misses hold at BC by
+                 23.5 ps (table below). ``vhc_capture`` and ``vhc_correct`` were
+                 stopped before routing finished, and the other units, the SE top
+                 level and all of DE were not run.
+``make gl``      Not run on the hardened layout, because the top level's routed
+                 netlist does not exist yet. Its last run, on netlists synthesized at
+                 16 converters before the units were hardened, passed for SE and DE:
+                 all 15 control outputs known from the first edge in reset when
+                 started from X, and two streamed views identical to the model.
 ===============  ==========================================================================
+
+Layout constraints
+------------------
+
+One SDC serves the synthesis runs, every hardened unit and both top levels. Every port
+but the clock has a maximum and a minimum delay against ``clk``. The minimum delays model
+a neighbour clocked from the same balanced tree: its data leaves one clock insertion
+delay plus a clock-to-output after the edge, and its capturing flop sees the edge one
+insertion delay late. The insertion delay is one figure for every port, taken from the
+clock tree report of an earlier run of ``vhc_table_mgr`` at 35% utilization, whose
+sinks saw 244.1 to 490.5 ps at BC after clock tree synthesis. In the final layout at
+50% they see 295.5 to 410.7 ps. No port delay is removed, and there is no false path,
+multicycle path or other exception. The reset input keeps the same delays, because a
+unit's reset comes from the synchronizer's flop and the top level's reset reaches only
+the synchronizer.
+
+===================  =========  ===================================================
+Constraint           Value      Basis
+===================  =========  ===================================================
+Clock period         2,083 ps   480 MHz
+Setup uncertainty    60 ps      clock jitter and margin
+Hold uncertainty     10 ps      skew left between two branches of a balanced tree
+Input delay, max     416.6 ps   20% of the period
+Input delay, min     272 ps     240 ps insertion delay plus 32 ps, the fastest
+                                clock-to-output of a flop at BC (``DFFHQNx1``)
+Output delay, max    416.6 ps   20% of the period
+Output delay, min    -240 ps    minus the insertion delay
+===================  =========  ===================================================
+
+Layout results
+--------------
+
+``make pnr`` of SE at 16 converters gave the figures below, read by
+``syn/pnr_report.py`` from the final layout and timed on extracted parasitics, unless
+the row says otherwise. Hold buffers are the cells that hold repair inserted, with their
+share of the unit's cells. DE was not run.
+
+=================  ==================  =============  ======  ===========  ===================  =================  ===========================
+Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Result
+=================  ==================  =============  ======  ===========  ===================  =================  ===========================
+``vhc_table_mgr``  18,691 (2,747)      2,315 (12.4%)  8       54,461 um^2  +394.4 / +890.7      +57.1 / +11.5      pass, no DRC, 0 unrouted
+``vhc_egress``     2,665 (363)         322 (12.1%)    4       4,219 um^2   +1,008.5 / +1,310.1  +72.4 / -23.5      fails hold at BC
+``vhc_capture``    37,777 (synthesis)  1,273 at CTS                        +253.9 after global                     stopped in detailed routing
+                                                                           routing
+``vhc_correct``    19,002 (synthesis)  626 at CTS                          +521.3 after CTS                        stopped in global routing
+other units                                                                                                        not run
+``vhc_se``                                                                                                         not run
+=================  ==================  =============  ======  ===========  ===================  =================  ===========================
+
+The cell counts leave out tap and fill cells. The hold buffer counts at CTS are those
+that the flow's log reports for that stage, and the setup figures of the unfinished
+units come from the flow's own stage reports.
 
 Not run
 -------
@@ -90,4 +142,5 @@ Not run
 - ``make mutant-proofs`` runs outside CI. Its last runs proved M001, M012 and M025
   equivalent, M025 on the current RTL.
 - No sign-off DRC or LVS deck exists for ASAP7 beyond the router's own checks.
-- No layout of the whole block, which is too large for the flow here (see the README).
+- The SE top level and every DE design were not laid out (see the README's known
+  issues), so the paths between units are not timed after layout.

@@ -78,19 +78,23 @@ make lint test elab coverage mutants formal
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012 and M025). Not part of CI. |
 | `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). Not part of CI. |
-| `make pnr` | Lays out each unit of both builds at 16 converters from `syn/config.mk` and `syn/constraints.sdc`, then reads the flow's reports with `syn/pnr_report.py`. Not part of CI. |
+| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and the stream test with tables. Not part of CI. |
 
 On a clean clone `bash .ci/run` took 23 minutes on 4 of the 8 cores of the development
 machine and 43 minutes on 2 cores, and passed both times.
 
-Layout runs unit by unit because the whole block is about 130,000 standard cells even at
-16 converters, far above the 40,000 cells that route in reasonable time and memory here.
-Most of the logic does not scale with the number of converters. At 16 converters every
-table memory is still a fakeram macro. The units are laid out in SE, and again in DE
-where the set count changes them (all but `vhc_badchan` and `vhc_egress`). `make gl`
-wires the unit netlists together with the RTL of `vhc_top`, or takes a whole-build
-netlist when one is present.
+The whole block is about 130,000 standard cells even at 16 converters, because most of
+its logic does not scale with the number of converters, and one flat run of that size
+does not route in reasonable time and memory here. `make pnr` therefore hardens each unit
+as a block: the flow lays the unit out and writes its abstract (a LEF view) and timing
+models at WC and BC, which include the unit's own clock tree. The top level (`vhc_se` or
+`vhc_de`) is then laid out with the units as macros, so every path between units is
+timed through their models. The units share `syn/block.mk`, which sets only what differs
+per unit, and every design uses the same SDC. DE hardens the units that change with the
+set count and takes `vhc_badchan` and `vhc_egress` from SE. At 16 converters every table
+memory is still a fakeram macro. `make gl` simulates the top level's routed netlist with
+the units' final netlists in place of the blocks.
 
 The RTL file lists are `rtl/vhc_se.f` and `rtl/vhc_de.f`, and `rtl/chk.f` lists the
 checker modules and their bind files. `NUM_CONV` sets the number of converters (512 in
@@ -109,12 +113,13 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Coverage | 90% of lines and branches, every cover point hit | 100% of 2,219 lines and 982 branches after 13 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_ingest` (table below); not met for the block, whose other units did not finish layout (see known issues) | `make pnr` |
-| Gate level | netlist passes the stream test with tables, control outputs known after reset from X | SE (the eight unit netlists wired by `vhc_top`) and DE (the whole netlist), synthesized at 16 converters, and SE again with the routed `vhc_ingest` in place of its synthesized netlist: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr` (SE, 16 converters). `vhc_egress` misses hold at BC by 23.5 ps, two units stopped before detailed routing finished, and the other units, both top levels and DE were not run (table below and known issues) | `make pnr` |
+| Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
-`make synth` at 512 converters gives the figures below. The table memories are macros,
-so they take nearly all of the area. Hold at the fast corner before placement is timed
+`make synth` at 512 converters gave the figures below, with the constraints in force
+before the port minimum delays and the clock uncertainty were added. The table memories
+are macros, so they take nearly all of the area. Hold at the fast corner before placement is timed
 with an ideal clock and without hold repair, which the layout flow does after the clock
 tree is built.
 
@@ -123,30 +128,41 @@ tree is built.
 | SE | 149,121 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,288 um^2 | 489,303 um^2 | +593 ps | -4.3 ps on 52 endpoints |
 | DE | 178,227 (27,415) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,278 um^2 | 721,232 um^2 | +419 ps | -4.3 ps on 52 endpoints |
 
-`make pnr` of `vhc_ingest` in SE at 16 converters, the one unit whose layout finished:
+`make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py`
+from the final layout and timed on extracted parasitics, except where the row says
+otherwise. DE was not run.
 
-| Unit | Standard cells (without tap cells) | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC |
-|---|---|---|---|---|---|---|---|
-| `vhc_ingest` | 10,780 (6,795) | 6 | 43,274 um^2 | 0 | 0 of 6,977 | +791 / +1,253 ps | +42.5 / +5.5 ps |
+| Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Result | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `vhc_table_mgr` | 18,691 (2,747) | 2,315 (12.4%) | 8 | 54,461 um^2 | 0 | 0 of 19,894 | +394.4 / +890.7 ps | +57.1 / +11.5 ps | pass | `make pnr` |
+| `vhc_egress` | 2,665 (363) | 322 (12.1%) | 4 | 4,219 um^2 | 0 | 0 of 2,825 | +1,008.5 / +1,310.1 ps | +72.4 / -23.5 ps | fails hold at BC | `make pnr` |
+| `vhc_capture` | 37,777 after synthesis | 1,273 added after clock tree synthesis | | | | | +253.9 ps setup after global routing (flow report) | | stopped in detailed routing | `make pnr` |
+| `vhc_correct` | 19,002 after synthesis | 626 added after clock tree synthesis | | | | | +521.3 ps setup after clock tree synthesis (flow report) | | stopped in global routing | `make pnr` |
+| `vhc_ingest`, `vhc_tracker`, `vhc_ctrl`, `vhc_badchan` | | | | | | | | | not run | `make pnr` |
+| `vhc_se` (top level) | | | | | | | | | not run | `make pnr` |
 
 ## Known issues
 
-- Layout is not complete. At 16 converters the whole block synthesizes to about 132,000
-  standard cells in SE, because most of its logic does not scale with the number of
-  converters, so `make pnr` lays it out unit by unit. The SE units synthesize to between
-  1,843 (`vhc_egress`) and 37,777 (`vhc_capture`) cells. Of the runs made for this
-  release only `vhc_ingest` finished, and it passes (table below). `vhc_correct` (19,002
-  cells) met setup and hold after global routing (+542 ps and +22 ps, worst over both
-  corners, from the flow's own report) but was still in detailed routing when the runs
-  were stopped. `vhc_table_mgr` failed detailed placement after hold repair (next item).
-  The other SE units and every DE unit were not laid out.
-- Every port has a zero minimum delay against the ideal clock, while the flops inside a
-  unit see the propagated clock tree, so each port-to-flop path needs about one clock
-  insertion delay of hold buffering. In `vhc_correct` hold repair added 4,663 buffers
-  (25% of its cells) before hold was met, and in `vhc_table_mgr` 17,604 buffers, after
-  which detailed placement failed. Minimum port delays that include the neighbouring
-  units' clock latency would remove this, but they change the constraints and are left
-  for review.
+- Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
+  top level with the units as macros, but in the one SE attempt made for this release
+  only some units got through the flow (table below). The SE top level and every DE
+  design were not laid out, so no path between units has been timed after layout, and
+  `make gl` has not run on routed netlists. The runs were slowed by detailed routing of
+  the units with fakeram macros, which took about 13 GB for `vhc_table_mgr` alone, so
+  only one such run fitted in the memory budget at a time.
+  In SE, `vhc_table_mgr` passes. `vhc_egress` routes cleanly and meets setup, but
+  misses hold at BC on its outputs (worst -23.5 ps, total -400.2 ps): its own clock
+  tree is only 90 to 114 ps deep at BC, so each output must be delayed to the 240 ps
+  insertion delay that the output minimum delay assumes, and the hold repair done on
+  estimated parasitics came out short after routing. A hold margin in the flow's own
+  `HOLD_SLACK_MARGIN` is the likely fix, but it was not tried. `vhc_capture` was
+  stopped in detailed routing and `vhc_correct` in global routing to stay in the memory
+  budget while `vhc_table_mgr` routed. `vhc_ingest`, `vhc_tracker`, `vhc_ctrl` and
+  `vhc_badchan` were not run. Each can continue where it stopped with
+  `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
+- The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
+  utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
+  50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
 - The fast-corner (BC) cell libraries of the flow are of mixed releases, and the timer
   warns that some arcs of the fast XOR cells have no match in the slow library. The hold
   figures at BC rest on those libraries as they are.
