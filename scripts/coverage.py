@@ -27,8 +27,9 @@ MODEL_FILES = ("vhc_ram_sp.sv", "vhc_ram_1r1w.sv")
 # Verilator point kinds that are arms of a decision
 BRANCH_COMMENTS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
-# Cover-point checkers of the calibration engine and of the projection compressor
-COVER_PREFIXES = ("rtl/chk/vhc_cover_", "rtl/chk/vhc_pc_cover_")
+# Name prefixes of the cover-point checkers of the projection compressor and of the engine
+COVER_STEMS = ("vhc_pc_cover_", "vhc_cover_")
+COVER_PREFIXES = tuple(f"rtl/chk/{stem}" for stem in COVER_STEMS)
 
 # Each block must reach the target on its own; shared library modules count with the engine
 BLOCKS = (("calibration engine", lambda name: not name.startswith("vhc_pc_")),
@@ -174,9 +175,9 @@ def read_exclusions() -> list[Exclusion]:
 
 def cover_labels() -> dict[tuple[str, str], int]:
     """Every cover property written in the cover-point checkers, each counted from zero."""
-    files = sorted(CHECKER_DIR.glob("vhc_cover_*.sv")) + sorted(CHECKER_DIR.glob("vhc_pc_cover_*.sv"))
+    files = sorted(path for stem in COVER_STEMS for path in CHECKER_DIR.glob(f"{stem}*.sv"))
     if not files:
-        raise CoverageError("no cover-point checkers (rtl/chk/vhc_cover_*.sv, vhc_pc_cover_*.sv) found")
+        raise CoverageError(f"no cover-point checkers ({', '.join(f'rtl/chk/{stem}*.sv' for stem in COVER_STEMS)}) found")
     labels = {}
     for path in files:
         for label in COVER_LABEL.findall(path.read_text()):
@@ -324,7 +325,8 @@ def main() -> int:
     # Report every cover point with its count over the suite
     report += ["", f"{'cover point':52} {'hits':>10}"]
     for (file, label), count in sorted(covers.items()):
-        stem = Path(file).stem.removeprefix("vhc_pc_cover_").removeprefix("vhc_cover_")
+        name = Path(file).stem
+        stem = next(name.removeprefix(prefix) for prefix in COVER_STEMS if name.startswith(prefix))
         report.append(f"{stem + '.' + label:52} {count:10}")
         if count == 0:
             problems.append(f"cover point {label} ({file}) was never hit")

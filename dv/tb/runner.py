@@ -120,9 +120,10 @@ class SimConfig:
     def config_name(self) -> str:
         if self.name:
             return self.name
-        parts = [self.build] if self.compressor else [self.build, f"c{self.num_conv}"]
         if self.compressor:
-            parts += [f"{key}{value}".lower() for key, value in sorted(self.parameters.items())]
+            parts = [self.build] + [f"{key}{value}".lower() for key, value in sorted(self.parameters.items())]
+        else:
+            parts = [self.build, f"c{self.num_conv}"]
         parts += [f"{key}{value}".lower() for key, value in sorted(self.defines.items())]
         if not self.checkers:
             parts.append("nochk")
