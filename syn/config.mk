@@ -79,3 +79,9 @@ export CORE_UTILIZATION ?= 35
 endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
+
+# Repair hold to 30 ps above zero. The flow's last hold repair follows global routing
+# and works on estimated wires; the extracted wires after detailed routing cost
+# vhc_egress 23.5 ps of hold slack at BC on its outputs, which left a repair to zero
+# slack negative in the final layout.
+export HOLD_SLACK_MARGIN ?= 30

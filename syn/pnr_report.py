@@ -142,7 +142,10 @@ def main() -> int:
 
     # The flow's standard cell count leaves out fill cells but includes tap cells
     logic_cells = int(finish["std_cells"] - finish["tap_cells"])
-    print(f"Layout of {args.design} ({args.build.upper()} build, NUM_CONV {args.num_conv})")
+    if args.num_conv == "none":
+        print(f"Layout of {args.design} ({args.build.upper()} build)")
+    else:
+        print(f"Layout of {args.design} ({args.build.upper()} build, NUM_CONV {args.num_conv})")
     print(f"  standard cells            {int(finish['std_cells']):>10} "
           f"({logic_cells} without tap cells, {int(finish['sequential'])} sequential, "
           f"{int(finish['fill_cells'])} fill cells besides)")

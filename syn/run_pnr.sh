@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# Lay out one build from hardened units
+# Lay out one build: the calibration engine from hardened units, the projection compressor
+# whole
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 se|de [unit ... | top ...] [flow variable=value ...]" >&2
+  echo "usage: $0 se|de|pc [unit ... | top ...] [flow variable=value ...]" >&2
   exit 1
 fi
 build=$1
 shift
-if [[ ! $build =~ ^(se|de)$ ]]; then
+if [[ ! $build =~ ^(se|de|pc)$ ]]; then
   echo "run_pnr: unknown build '$build'" >&2
   exit 1
 fi
@@ -32,6 +33,10 @@ for arg in "$@"; do
 done
 if [ ${#steps[@]} -eq 0 ]; then
   steps=("${se_units[@]}" top)
+  # The compressor is small enough to lay out in one flat run
+  if [ "$build" = pc ]; then
+    steps=(top)
+  fi
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -40,6 +45,10 @@ num_conv=${VHC_PNR_NUM_CONV:-16}
 resume=${VHC_PNR_RESUME:-0}
 work=$root/build/pnr/$build
 top=vhc_$build
+if [ "$build" = pc ]; then
+  top=vhc_pc_top
+  num_conv=none
+fi
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "run_pnr: FLOW_HOME does not point to the OpenROAD flow" >&2
@@ -103,7 +112,7 @@ for step in "${steps[@]}"; do
 
   design=vhc_$step
   nickname=${top}_$design
-  if [[ ! " ${se_units[*]} " =~ " $step " ]]; then
+  if [ "$build" = pc ] || [[ ! " ${se_units[*]} " =~ " $step " ]]; then
     echo "run_pnr: unknown unit '$step'" >&2
     exit 1
   fi
