@@ -52,8 +52,11 @@ handshake.
 Flow control
 ------------
 
-The frame unit holds a credit counter of free output room, which starts at 129 words
-(the FIFO's 128 words and the skid word). Each item it sends takes one credit, or three
+The frame unit holds a credit counter of free output room, which starts at 88 words.
+The FIFO's 128 words and the skid word could take more, but every word held or reserved
+ahead of a trailer's final word must leave before it, so the count bounds the latency
+after a long output stall (87 words ahead, 90 cycles). The banks stay at 64 words each,
+the smallest macro. Each item it sends takes one credit, or three
 for a trailer item. The egress unit gives credits back: the part of an item's
 reservation that its words did not use, when the item leaves the packer, and one credit
 for each word sent on ``m_axis``. ``s_axis_tready`` is a flop that is high only while at

@@ -390,7 +390,7 @@ every reservation that is still in flight and the largest one a beat can make, a
 reservation is given back as the view's words are written. Because ``s_axis_tready`` is
 decided before the beat is seen, a header that closes a view is accepted first, and
 ``s_axis_tready`` is then low while the closing and the header are passed on. A long output stall therefore stops the input and loses
-nothing. The output buffer holds 128 words and one more word in transit.
+nothing. At most 88 output words are held or reserved at any time.
 
 While the output is ready in at least 90% of cycles, at random, the block accepts one
 beat in every cycle for any data, provided every view has at least 16 samples. A full
@@ -400,7 +400,10 @@ A packet's final word leaves on ``m_axis`` within 100 cycles of the handshake of
 view's trailer, while ``m_axis_tready`` is high. Before its trailer item can be coded the
 block waits for the samples queued ahead of it (at most two blocks) and for the choice of
 the last block's option, and each further stage adds a fixed delay. The architecture
-guide gives the stage delays that make up this figure.
+guide gives the stage delays that make up this figure, about 36 cycles. After a long
+output stall the words ahead of the final word set the bound instead. Each of them holds
+one of the 88 reservations, so at most 87 words are ahead of it, and at one word a cycle
+the final word leaves within 90 cycles.
 
 Registers
 ---------

@@ -38,6 +38,10 @@ module vhc_pc_egress
     $error("vhc_pc_egress: PC_OUT_DEPTH must be a power of two, at least 4");
   end
 
+  if (PC_CREDITS > PC_OUT_DEPTH + PC_OUT_SKID) begin : g_credit_check
+    $error("vhc_pc_egress: more credits than the banks and the skid hold");
+  end
+
   if (PC_OUT_SKID != 1 || PC_WORDS_PER_CYCLE != WRITE_PORTS + PC_OUT_SKID) begin : g_skid_check
     $error("vhc_pc_egress: the write port takes two words and the skid one");
   end

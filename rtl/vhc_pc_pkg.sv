@@ -46,7 +46,10 @@ package vhc_pc_pkg;
   // Output buffering and reservations
   localparam int unsigned PC_OUT_DEPTH = 128;
   localparam int unsigned PC_OUT_SKID = 1;
-  localparam int unsigned PC_CREDITS = PC_OUT_DEPTH + PC_OUT_SKID;
+  // Hold at most 88 words for output, fewer than the banks take. Every word ahead of a
+  // trailer's final word holds a credit, so after a long stall they drain within the
+  // latency bound. The banks stay at two macros of 64 words, the smallest that fit.
+  localparam int unsigned PC_CREDITS = 88;
   localparam int unsigned PC_CREDIT_W = $clog2(PC_CREDITS + 1);
   localparam int unsigned PC_CREDIT_RETURN_W = 3;
   localparam int unsigned PC_RESERVE_BEAT = 1;

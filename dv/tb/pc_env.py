@@ -463,6 +463,7 @@ class PcScoreboard:
         self.packet_words = 0
         self.input_beats = 0
         self.latencies = []
+        self.latency_closings = []
         self.decoded = []
         self.keep_decoded = True
 
@@ -516,6 +517,7 @@ class PcScoreboard:
         self.input_beats += len(view.samples) + 1 + int(not view.unterminated)
         if not view.unterminated:
             self.latencies.append(received.last_cycle - view.close_cycle)
+            self.latency_closings.append(view.close_cycle)
         fields = (
             ("header", packet.header, view.header),
             ("ROW_LEN", packet.row_len, view.row_len),

@@ -29,6 +29,9 @@ LATENCY_LIMIT = 100
 LATENCY_VIEWS = 240
 LATENCY_NOISE_VIEWS = 40
 DELAYED_EVERY = 40
+STALL_ROUNDS = 4
+STALL_CYCLES = 3000
+STALL_VIEWS = 30
 TRAILER_DELAY = 3000
 TINY_VIEWS = 200
 MIXED_ROUNDS = 6
@@ -247,6 +250,42 @@ async def stream_latency(dut):
 
 
 @cocotb.test()
+async def stream_latency_after_stall(dut):
+    """Final word within 100 cycles of the trailer's handshake when a long stall ends."""
+    env = await started(dut, gaps=GapPattern("none"))
+    await env.configure(enable=True)
+
+    # Fill every reservation behind a stall, then measure the trailers taken after it
+    windows = []
+    for round_number in range(STALL_ROUNDS):
+        release = env.cycle + STALL_CYCLES
+        env.sink.hold(release)
+        for number in range(STALL_VIEWS):
+            count = 16 * int(env.rng.integers(1, 4)) + int(env.rng.integers(0, 16))
+            samples = class_samples(env, "white_noise", 100 * round_number + number, count)
+            env.send_view(env.next_header(), samples, random_trailer(env))
+        await env.wait_idle()
+        windows.append((release, env.cycle))
+        env.log.info(f"stream: stall round {round_number}: {env.scoreboard.checked} packets checked")
+    await env.finish()
+
+    # Keep the views whose trailer was taken with the output ready from then on
+    latency = env.latencies()
+    closings = np.array(env.scoreboard.latency_closings, dtype=np.int64)
+    after = np.zeros(closings.size, dtype=bool)
+    for release, end in windows:
+        after |= (closings > release) & (closings < end)
+    measured = latency[after]
+    worst = int(measured.max()) if measured.size else -1
+    env.log.info(
+        f"stream: latency after stalls over {measured.size} views: worst {worst} cycles, target {LATENCY_LIMIT}"
+    )
+    save_results("latency_after_stall", {"views": int(measured.size), "worst": worst})
+    assert measured.size >= STALL_ROUNDS, "no trailer was taken after a stall ended"
+    assert worst <= LATENCY_LIMIT, f"worst latency after a stall {worst} cycles"
+
+
+@cocotb.test()
 async def stream_tiny_views(dut):
     """Views of 0 and 1 samples back to back, with the output always ready and then stalling."""
     env = await started(dut)
@@ -441,6 +480,10 @@ def test_pc_stream_long_stalls():
 
 def test_pc_stream_latency():
     run_test(PC, MODULE, "stream_latency", seed=named("pc_latency"))
+
+
+def test_pc_stream_latency_after_stall():
+    run_test(PC, MODULE, "stream_latency_after_stall", seed=named("pc_latency_after_stall"))
 
 
 def test_pc_stream_tiny_views():
