@@ -281,3 +281,16 @@ below checks each packet word for word against the model's encoder.
      - ``test_pc_review.py``: ``test_c5_every_bit_flipped`` (each bit of each word of
        packets from the block flipped in turn, and the decoder's CRC check fails every
        time).
+   * - PC6
+     - With the reservations allowed up to the buffer's 129 words, a long output stall
+       filled the buffer, and a trailer taken just after the stall ended waited behind
+       every word ahead of it. Its final word left 120 cycles after the handshake with
+       the output ready throughout, against the 100 of the specification.
+     - medium
+     - The reservations are capped at 88 words. Every word ahead of a final word holds
+       one, so at most 87 leave before it. The banks keep their 128 entries, the
+       smallest pair of macros.
+     - ``test_pc_stream.py``: ``test_pc_stream_latency_after_stall`` (four stalls of
+       3,000 cycles under white noise at the full rate, latency measured for every
+       trailer taken after a stall ends): 78 cycles at worst, and 120 with the earlier
+       cap.

@@ -40,7 +40,8 @@ Port       Dir  Width  Description
 ``rst_n``  in   1      Asynchronous reset, active low. Deassertion is synchronized
                        inside the block.
 ``irq``    out  1      Level interrupt, high while any enabled interrupt status bit
-                       is set.
+                       is set. It follows the status and enable bits one cycle
+                       later.
 =========  ===  =====  ===========================================================
 
 AXI4-Stream input
@@ -158,7 +159,8 @@ which is decided when its header is accepted. The rules below give every case.
      - Dropped (ORPHAN).
 
 A compressed view produces exactly one packet. A dropped view produces nothing, and its
-beats are accepted at the full rate. Every other event of a dropped view (NO_TRAILER,
+beats are accepted at the full rate. Its header, and an orphan beat, still wait for input
+ready, which needs room for three output words whatever the beat turns out to be. Every other event of a dropped view (NO_TRAILER,
 LONG) is counted as for a compressed view, but SAMPLE_IN counts the samples of
 compressed views only.
 
