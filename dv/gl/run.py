@@ -27,12 +27,23 @@ from cocotb_tools.check_results import get_results  # noqa: E402
 
 from tb.runner import seed_value  # noqa: E402
 
-TEST_MODULE = "gl_checks"
-CHECKS = ("reset_from_x", "stream_tables")
 MODEL_FILES = sorted(GL_DIR.glob("fake*.sv"))
 MODEL_ERROR = "gl_model error"
-TEST_VERDICT = re.compile(r"\*\* (gl_checks\.\w+) +(PASS|FAIL)")
-BUILDS = ("se", "de")
+TEST_VERDICT = re.compile(r"\*\* (gl_(?:pc_)?checks\.\w+) +(PASS|FAIL)")
+EXCEPTION = re.compile(r"^\s*(\w+(?:Error|Exception): .*)$")
+ENGINE_BUILDS = ("se", "de")
+BUILDS = ENGINE_BUILDS + ("pc",)
+
+# Test module and checks of each build
+TEST_MODULES = {"se": "gl_checks", "de": "gl_checks", "pc": "gl_pc_checks"}
+CHECKS = {
+    "gl_checks": ("reset_from_x", "stream_tables"),
+    "gl_pc_checks": ("reset_from_x", "stream_views"),
+}
+
+# The compressor's layout keeps the top level's default parameters
+PC_TOP = "vhc_pc_top"
+PC_PARAMETERS = {"MAX_ROW_LEN": 256, "COUNT_W": 32}
 
 # Units of the top level that can be laid out alone, and those without a set parameter
 UNITS = ("ingest", "correct", "badchan", "egress", "table_mgr", "capture", "tracker", "ctrl")
@@ -50,6 +61,12 @@ RAM_SHAPES = (
     (64, 100, 1),
     (1024, 39, 1),
 )
+
+# Compressor wrapper shapes on macros: the row buffer and an output FIFO bank
+PC_RAM_SHAPES = (
+    (256, 24, 1),
+    (64, 66, 1),
+)
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
 BUFFER_CELL = re.compile(r"^(BUF|HB)\w*_ASAP7_75t_R$")
 INSTANCE = re.compile(r"^[ \t]*([A-Za-z_][\w$]*)[ \t]+(\\\S+|[A-Za-z_][\w$]*)\s*\((.*?)\);", re.M | re.S)
@@ -64,13 +81,23 @@ def netlist_path(folder: Path, design: str, stage: str) -> Path:
     return folder / "results" / "asap7" / design / "base" / f"{stage}.v"
 
 
+def top_module(build: str) -> str:
+    return PC_TOP if build == "pc" else f"vhc_{build}"
+
+
 def find_netlists(pnr_dir: Path, build: str, stage: str) -> dict[str, Path]:
     """The routed top level with the final netlists of its hardened units.
 
     The top level's netlist instantiates each unit as a block, whose own netlist sits in the
     block's folder of the same layout, as the flow names it after the top level and the unit.
+    The compressor is laid out flat, so its top level is its only netlist.
     """
     folder = pnr_dir / build
+    if build == "pc":
+        top = netlist_path(folder, PC_TOP, stage)
+        if not top.is_file():
+            raise GateLevelError(f"pc: no {stage}.v of {PC_TOP} at {top}; run make pnr first or point GL_PNR_DIR elsewhere")
+        return {build: top}
     top = netlist_path(folder, f"vhc_{build}", stage)
     if not top.is_file():
         raise GateLevelError(f"{build}: no {stage}.v of the top level at {top}; run make pnr first or point GL_PNR_DIR elsewhere")
@@ -198,6 +225,8 @@ def prepare_netlist(
     target.write_text(netlist)
 
     sequential = sum(count for cell, count in cells.items() if cell.startswith("DFF"))
+    unreset = [pins for _, cell, _, pins in instances if cell.startswith("DFF") and "ASR" not in cell]
+    unreset_outputs = [pins.get("Q") or pins.get("QN") for pins in unreset]
     macros = {cell: count for cell, count in cells.items() if cell.startswith("fake") or cell in blocks}
     physical = {cell: count for cell, count in cells.items() if cell.startswith(("TAP", "FILL", "DECAP"))}
     return {
@@ -208,6 +237,7 @@ def prepare_netlist(
         "clock_buffers": len(bypassed),
         "clock_loads": clock_loads,
         "other_clock_loads": other_loads,
+        "unreset_outputs": unreset_outputs,
     }
 
 
@@ -222,6 +252,9 @@ def progress_text(line: str) -> str | None:
     verdict = TEST_VERDICT.search(line)
     if verdict:
         return f"{verdict.group(1)} {verdict.group(2)}"
+    exception = EXCEPTION.match(line)
+    if exception:
+        return exception.group(1).strip()
     return None
 
 
@@ -249,7 +282,9 @@ def follow_log(path: Path, build: str, stop: threading.Event) -> None:
 
 def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: int, waves: bool) -> list[str]:
     """Build the netlists of one build and run the checks on them; returns the failures."""
-    top = f"vhc_{build}"
+    top = top_module(build)
+    test_module = TEST_MODULES[build]
+    checks = CHECKS[test_module]
     build_dir = work_dir / build
     models = cell_models()
     start = time.monotonic()
@@ -258,7 +293,7 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     prepared = []
     blocks = frozenset(f"vhc_{design}" for design in netlists if design != build)
     for design, netlist in netlists.items():
-        module = f"vhc_{design}"
+        module = top if design == build else f"vhc_{design}"
         print(f"gl: {build}: reading {netlist}", flush=True)
         target = build_dir / "netlists" / f"{module}.v"
         unit_parameters = None
@@ -275,6 +310,13 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
         if summary["other_clock_loads"]:
             loads = summary["other_clock_loads"]
             raise GateLevelError(f"{module}: clock reaches cells that are not flops or macros: {', '.join(loads[:10])}")
+
+        # List the flops without reset, which the compressor's stream test starts from random values
+        if build == "pc":
+            outputs = [net for net in summary["unreset_outputs"] if net]
+            unreset_list = build_dir / "unreset_flops.txt"
+            unreset_list.write_text("".join(f"{net}\n" for net in outputs))
+            print(f"gl: {build}: {len(outputs)} flops without reset listed in {unreset_list}", flush=True)
     if blocks:
         print(f"gl: {build}: {len(blocks)} unit netlists wired by the top level's netlist", flush=True)
 
@@ -311,18 +353,21 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     sim_log = test_dir / "sim.log"
     print(f"gl: {build}: simulating (log {sim_log})", flush=True)
     start = time.monotonic()
+    parameters = PC_PARAMETERS if build == "pc" else {"NUM_CONV": num_conv}
     env = {
         "VHC_SEED_NAME": seed,
-        "VHC_PARAMS": json.dumps({"NUM_CONV": str(num_conv)}),
+        "VHC_PARAMS": json.dumps({name: str(value) for name, value in parameters.items()}),
         "VHC_CONFIG": f"gl_{build}",
     }
+    if build == "pc":
+        env["VHC_GL_UNRESET_FLOPS"] = str(build_dir / "unreset_flops.txt")
     num_tests, num_failed = 0, 0
     stop = threading.Event()
     follower = threading.Thread(target=follow_log, args=(sim_log, build, stop), daemon=True)
     follower.start()
     try:
         results = runner.test(
-            test_module=TEST_MODULE,
+            test_module=test_module,
             hdl_toplevel=top,
             hdl_toplevel_lang="verilog",
             seed=seed_value(seed),
@@ -346,8 +391,8 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     model_errors = sum(MODEL_ERROR in line for line in log_text.splitlines())
     if model_errors:
         failures.append(f"{build}: {model_errors} macro model errors")
-    if num_tests < len(CHECKS) and not failures:
-        failures.append(f"{build}: {num_tests} of {len(CHECKS)} tests ran")
+    if num_tests < len(checks) and not failures:
+        failures.append(f"{build}: {num_tests} of {len(checks)} tests ran")
     if num_failed:
         failures.append(f"{build}: {num_failed} of {num_tests} tests failed")
     verdict = "FAILED" if failures else "passed"
@@ -355,12 +400,12 @@ def run_build(build: str, netlists: dict[str, Path], work_dir: Path, num_conv: i
     return failures
 
 
-def check_ram_models(work_dir: Path) -> list[str]:
+def check_ram_models(work_dir: Path, shapes) -> list[str]:
     """Run the RAM wrappers on the macro models against a plain memory, one shape at a time."""
     failures = []
     folder = work_dir / "ram_models"
     folder.mkdir(parents=True, exist_ok=True)
-    for depth, width, two_port in RAM_SHAPES:
+    for depth, width, two_port in shapes:
         binary = folder / f"ram_{depth}x{width}_{two_port}.vvp"
         parameters = [f"-Pram_models_tb.DEPTH={depth}", f"-Pram_models_tb.WIDTH={width}"]
         parameters.append(f"-Pram_models_tb.TWO_PORT={two_port}")
@@ -390,11 +435,11 @@ def run_guarded(*args) -> list[str]:
 
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=BUILDS)
+    parser.add_argument("--builds", nargs="+", default=list(ENGINE_BUILDS), choices=BUILDS)
     parser.add_argument("--pnr-dir", type=Path, default=REPO_DIR / "build" / "pnr", help="layout build folder")
     parser.add_argument("--stage", default="6_final", help="netlist name in the results folder, without .v")
     parser.add_argument("--netlist", type=Path, help="netlist of a whole build, in place of the layout folder")
-    parser.add_argument("--num-conv", type=int, default=16, help="NUM_CONV the netlist was built with")
+    parser.add_argument("--num-conv", type=int, default=16, help="NUM_CONV the engine's netlists were built with")
     parser.add_argument("--work-dir", type=Path, default=REPO_DIR / "build" / "gl")
     parser.add_argument("--jobs", type=int, default=2, help="builds simulated at once")
     parser.add_argument("--waves", action="store_true")
@@ -414,7 +459,8 @@ def main() -> int:
     started = time.monotonic()
     work_dir = args.work_dir.resolve()
     print("gl: checking the macro models through the RAM wrappers", flush=True)
-    failures = check_ram_models(work_dir)
+    shapes = RAM_SHAPES + (PC_RAM_SHAPES if "pc" in args.builds else ())
+    failures = check_ram_models(work_dir, shapes)
 
     # Find the netlists
     found = {}
