@@ -1125,19 +1125,27 @@ async def held_output(dut):
     await env.wait_idle()
 
     # Fill the buffer with empty views, then drop the view whose header waits at the input
+    stalls = env.source.stalls
     env.sink.hold(env.cycle + STALL_HOLD_CYCLES)
     for number in range(60):
         env.send_view(env.next_header(), [], number)
-    while not env.source.stalls or env.source.pending == 0:
+    while env.source.stalls == stalls or env.source.pending == 0:
         await ClockCycles(dut.clk, 16)
     await ClockCycles(dut.clk, 200)
     await env.configure(enable=False)
-    env.send_view(env.next_header(), pc_data.constant("dropped_behind", 64), 0xD0)
+    dropped = pc_data.constant("dropped_behind", 64)
+    env.send_view(env.next_header(), dropped, 0xD0)
     waiting = env.source.pending
     await ClockCycles(dut.clk, 1000)
     taken = waiting - env.source.pending
     env.log.info(f"probe: {taken} beats taken in 1,000 cycles with ENABLE cleared behind a full output buffer, {env.source.pending} waiting")
+    check(env, taken == 0, f"{taken} beats taken behind a full output buffer")
     await env.finish()
+
+    # Once the dropped view's header is in, its samples and trailer follow in consecutive cycles
+    steps = np.diff(env.accept_cycles[-dropped.size - 2 :])
+    check(env, int(steps.max()) == 1, f"the dropped view's beats after its header were taken with gaps up to {int(steps.max())} cycles")
+    finish_checks(env)
 
 
 # pytest entry points
