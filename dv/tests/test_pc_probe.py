@@ -32,6 +32,8 @@ ZERO_VIEWS = 2
 SATURATION_EXTRA = 4
 OUTPUT_EVENTS = ("PACKET_OUT", "WORD_OUT")
 RANDOM_RESETS = 10
+STREAM_CLEARS = 4
+STREAM_SAMPLES = 60
 WIDE_VALUE = (1 << 21) + 12345
 WIDE_SIDE = 0x5A
 
@@ -693,6 +695,68 @@ async def output_event_meets_clear(dut):
     await env.finish()
 
 
+async def irq_rise_after_accept(env: PcEnv) -> int:
+    """Cycles from the last accepted beat's handshake to irq high."""
+    for _ in range(64):
+        await FallingEdge(env.dut.clk)
+        if int(env.dut.irq.value):
+            return env.cycle - env.accept_cycles[-1]
+    raise AssertionError("irq never rose after an enabled event")
+
+
+async def irq_fall_after_write(env: PcEnv) -> int:
+    """Cycles from the last write's completion to irq low."""
+    for _ in range(64):
+        await FallingEdge(env.dut.clk)
+        if not int(env.dut.irq.value):
+            return env.cycle - env.write_cycles[-1]
+    raise AssertionError("irq never fell after its status bit was cleared")
+
+
+@cocotb.test()
+async def counter_clear_in_stream(dut):
+    """SAMPLE_IN written while samples arrive in every cycle keeps exactly the samples from the clearing edge on."""
+    env = await started(dut)
+    sample_in = pe.EV["SAMPLE_IN"]
+    counter = pe.REG_COUNT_BASE + 4 * sample_in
+    await env.configure(enable=True)
+    samples = pc_data.phantom(f"{env.seed}/stream_clear", 1 + STREAM_CLEARS * STREAM_SAMPLES)
+    await send_and_settle(env, [env.next_header(), int(samples[0])], [1, 0], [0, 0])
+
+    # Measure irq's rise after a sample and its fall after a W1C write
+    await env.write(pe.REG_IRQ_ENABLE, 1 << sample_in)
+    await env.write(pe.REG_IRQ_STATUS, 0xFFF)
+    await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
+    env.send(*sample_beats(samples[1:2]))
+    rise = await irq_rise_after_accept(env)
+    await env.write(pe.REG_IRQ_STATUS, 1 << sample_in)
+    fall = await irq_fall_after_write(env)
+    env.log.info(f"probe: irq rises {rise} cycles after a sample, falls {fall} cycles after a W1C write")
+
+    # Write the counter at a different point of each burst of back-to-back samples
+    rng = np.random.default_rng(pe.seed_value(f"{env.seed}/stream_clear"))
+    taken = 2
+    for number in range(STREAM_CLEARS):
+        first = len(env.accept_cycles)
+        burst = samples[taken : taken + STREAM_SAMPLES]
+        taken += burst.size
+        env.send(*sample_beats(burst), gaps=[0] * burst.size)
+        await ClockCycles(dut.clk, int(rng.integers(5, STREAM_SAMPLES - 10)))
+        await env.write(counter, 0)
+        await env.wait_idle()
+        cycles = env.accept_cycles[first:]
+        want = sum(1 for cycle in cycles if cycle - env.write_cycles[-1] >= fall - rise)
+        got = await env.read(counter)
+        check(env, got == want, f"SAMPLE_IN {got} after a write inside a burst, expected {want}")
+        check(env, 0 < want < burst.size, f"the write landed outside the burst ({want} of {burst.size} samples after it)")
+        env.log.info(f"probe: SAMPLE_IN written inside burst {number}: {got} of {burst.size} samples counted")
+
+    # Close the view, then resynchronize the model's count at idle
+    await send_and_settle(env, [0x5EED], [0], [1])
+    await env.write(counter, 0)
+    await env.finish()
+
+
 # Back-to-back register accesses
 
 
@@ -1181,6 +1245,10 @@ def test_closing_header_meets_config():
 
 def test_output_event_meets_clear():
     _run(PC, "output_event_meets_clear", "pc_probe_output_meeting")
+
+
+def test_counter_clear_in_stream():
+    _run(PC, "counter_clear_in_stream", "pc_probe_stream_clear")
 
 
 def test_apb_back_to_back():
