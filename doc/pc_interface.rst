@@ -441,8 +441,9 @@ STATUS bit     Meaning
 VIEW_OPEN      The input is inside a view
 DROPPING       The open view is being dropped
 OUTPUT_EMPTY   The output buffer holds no word
-IDLE           Every accepted beat has passed the packer and the output buffer is
-               empty. The bits of an open view can still wait in the packer.
+IDLE           Every beat accepted for a compressed view has passed the packer and
+               the output buffer is empty. The bits of an open view can still wait
+               in the packer, and a dropped view leaves IDLE set.
 =============  =======================================================================
 
 Events
