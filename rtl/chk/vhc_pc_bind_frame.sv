@@ -11,6 +11,7 @@ bind vhc_pc_frame vhc_pc_frame_chk #(
     .s_axis_tuser                 (s_axis_tuser),
     .s_axis_tlast                 (s_axis_tlast),
     .ctrl_frame_enable            (ctrl_frame_enable),
+    .ctrl_frame_force_raw         (ctrl_frame_force_raw),
     .ctrl_frame_row_len           (ctrl_frame_row_len),
     .egress_frame_credit_return   (egress_frame_credit_return),
     .frame_predict_valid          (frame_predict_valid),

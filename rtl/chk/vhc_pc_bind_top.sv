@@ -9,6 +9,8 @@ bind vhc_pc_top vhc_pc_top_chk u_vhc_pc_top_chk (
     .m_axis_tready             (m_axis_tready),
     .m_axis_tuser              (m_axis_tuser),
     .m_axis_tlast              (m_axis_tlast),
+    .pwrite                    (pwrite),
+    .paddr_word                (paddr[PC_APB_ADDR_W-1:2]),
     .prdata                    (prdata),
     .pready                    (pready),
     .pslverr                   (pslverr),

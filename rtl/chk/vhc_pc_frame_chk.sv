@@ -13,6 +13,7 @@ module vhc_pc_frame_chk
     input logic                                    s_axis_tuser,
     input logic                                    s_axis_tlast,
     input logic                                    ctrl_frame_enable,
+    input logic                                    ctrl_frame_force_raw,
     input logic           [      PC_ROW_LEN_W-1:0] ctrl_frame_row_len,
     input logic           [PC_CREDIT_RETURN_W-1:0] egress_frame_credit_return,
     input logic                                    frame_predict_valid,
@@ -44,6 +45,13 @@ module vhc_pc_frame_chk
   logic [    PC_ROW_LEN_W-1:0] item_row_len;
   logic [    PC_ROW_LEN_W-1:0] item_column;
   logic                        item_first_row;
+  logic                        input_view_open;
+  logic                        input_view_dropped;
+  logic [PC_COUNT_FIELD_W-1:0] input_view_count;
+  logic                        header_awaited;
+  logic [         PC_IN_W-1:0] awaited_word;
+  logic [    PC_ROW_LEN_W-1:0] awaited_row_len;
+  logic                        awaited_force_raw;
 
   // Arm after the first reset
   // Simulation starts from random state, possibly with a clock edge at time zero, so nothing is
@@ -112,6 +120,64 @@ module vhc_pc_frame_chk
     end
   end
 
+  // Frame the accepted beats as the specification does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_view_open <= 1'b0;
+      input_view_dropped <= 1'b0;
+      input_view_count <= '0;
+    end else if (accept && s_axis_tuser) begin
+      input_view_open <= 1'b1;
+      input_view_dropped <= !ctrl_frame_enable;
+      input_view_count <= '0;
+    end else if (accept && input_view_open) begin
+      if (s_axis_tlast || input_view_count == PC_COUNT_FIELD_W'(PC_VIEW_SAMPLES_MAX)) begin
+        input_view_open <= 1'b0;
+      end else begin
+        input_view_count <= input_view_count + 1'b1;
+      end
+    end
+  end
+
+  // Hold the settings of each compressed header until its item
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_awaited <= 1'b0;
+    end else if (accept && s_axis_tuser) begin
+      header_awaited <= ctrl_frame_enable;
+    end else if (item_header) begin
+      header_awaited <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && s_axis_tuser) begin
+      awaited_word <= s_axis_tdata;
+      awaited_row_len <= ctrl_frame_row_len;
+      awaited_force_raw <= ctrl_frame_force_raw;
+    end
+  end
+
+  // Input rules of the environment
+  // These hold the testbench to AXI4-Stream, so a failure here is a fault of the source.
+  env_tvalid_known :
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(s_axis_tvalid));
+
+  env_payload_known :
+  assert property (@(posedge clk) disable iff (checks_off) s_axis_tvalid |-> !$isunknown(
+      {s_axis_tdata, s_axis_tuser, s_axis_tlast}
+  ));
+
+  env_tvalid_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
+
+  env_payload_stable :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s_axis_tvalid && !s_axis_tready |=> $stable(
+      {s_axis_tdata, s_axis_tuser, s_axis_tlast}
+  ));
+
   // Control known out of reset
   tready_known :
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(s_axis_tready));
@@ -153,10 +219,6 @@ module vhc_pc_frame_chk
 
   credits_not_above_total :
   assert property (@(posedge clk) disable iff (checks_off) shadow_credits <= int'(PC_CREDITS));
-
-  idle_matches :
-  assert property (@(posedge clk) disable iff (checks_off)
-      frame_ctrl_idle == (credits == PC_CREDIT_W'(PC_CREDITS) && !pending_header));
 
   // Ready covers the largest reservation, and drops only for a reason
   ready_has_room :
@@ -245,6 +307,20 @@ module vhc_pc_frame_chk
       ctrl_frame_row_len
   ));
 
+  // A header becomes its own item with the settings of its handshake, or none when dropped
+  header_item_awaited :
+  assert property (@(posedge clk) disable iff (checks_off) item_header |-> header_awaited);
+
+  header_item_settings :
+  assert property (@(posedge clk) disable iff (checks_off)
+      item_header |-> frame_predict_item.word == awaited_word
+      && frame_predict_item.row_len == awaited_row_len
+      && frame_predict_item.force_raw == awaited_force_raw);
+
+  header_item_before_next_beat :
+  assert property (@(posedge clk) disable iff (checks_off)
+      header_awaited && accept |-> item_header);
+
   closing_header_trailer :
   assert property (@(posedge clk) disable iff (checks_off)
       close_by_header && !frame_ctrl_dropping |=> item_trailer
@@ -252,11 +328,19 @@ module vhc_pc_frame_chk
 
   dropped_view_silent :
   assert property (@(posedge clk) disable iff (checks_off)
-      frame_ctrl_dropping && !accept |=> !item_sample && !item_trailer);
+      frame_ctrl_dropping && accept && !s_axis_tuser |=> !frame_predict_valid);
 
   orphan_silent :
   assert property (@(posedge clk) disable iff (checks_off)
       accept && !s_axis_tuser && !frame_ctrl_view_open |=> !frame_predict_valid);
+
+  // Status follows the framing of the input
+  view_open_follows_input :
+  assert property (@(posedge clk) disable iff (checks_off) frame_ctrl_view_open == input_view_open);
+
+  dropping_follows_input :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frame_ctrl_dropping == (input_view_open && input_view_dropped));
 
   // Events follow handshakes
   view_in_per_header :
@@ -318,6 +402,16 @@ module vhc_pc_frame_chk
   cover_empty_view :
   cover property (@(posedge clk) disable iff (checks_off)
       item_trailer && frame_predict_item.close.count == '0);
+
+  cover_header_waits_for_room :
+  cover property (@(posedge clk) disable iff (checks_off)
+      header_awaited && pending_header && credits == '0);
+
+  cover_pending_header_keeps_old_settings :
+  cover property (@(posedge clk) disable iff (checks_off) item_header && $past(
+      pending_header
+  ) && (frame_predict_item.row_len != ctrl_frame_row_len ||
+        frame_predict_item.force_raw != ctrl_frame_force_raw));
 
   cover_credits_exhausted :
   cover property (@(posedge clk) disable iff (checks_off) credits == '0);

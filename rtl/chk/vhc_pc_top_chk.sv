@@ -11,6 +11,8 @@ module vhc_pc_top_chk
     input logic                              m_axis_tready,
     input logic                              m_axis_tuser,
     input logic                              m_axis_tlast,
+    input logic                              pwrite,
+    input logic     [     PC_APB_ADDR_W-1:2] paddr_word,
     input logic     [     PC_APB_DATA_W-1:0] prdata,
     input logic                              pready,
     input logic                              pslverr,
@@ -127,6 +129,19 @@ module vhc_pc_top_chk
   idle_returns_everything :
   assert property (@(posedge clk) disable iff (checks_off) frame_ctrl_idle |-> in_use == '0);
 
+  idle_when_all_returned :
+  assert property (@(posedge clk) disable iff (checks_off) in_use == '0 |-> frame_ctrl_idle);
+
+  // STATUS.IDLE reads high exactly when no reservation is out
+  // Every word held in the output buffer and every item between the frame unit and the packer
+  // holds a reservation, so none out means that everything accepted has left.
+  status_idle_read :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pready && !pwrite && paddr_word == PC_REG_STATUS[PC_APB_ADDR_W-1:2]
+      |-> prdata[PC_STATUS_IDLE] == $past(
+      in_use == '0
+  ));
+
   // Every view leaves once as a packet or is counted as dropped
   views_accounted :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -144,6 +159,11 @@ module vhc_pc_top_chk
 
   three_words_cover :
   cover property (@(posedge clk) disable iff (checks_off) pack_egress_word_count == 2'd3);
+
+  status_busy_read_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pready && !pwrite && paddr_word == PC_REG_STATUS[PC_APB_ADDR_W-1:2]
+      && prdata[PC_STATUS_OUTPUT_EMPTY] && !prdata[PC_STATUS_IDLE]);
 
   settled_after_views_cover :
   cover property (@(posedge clk) disable iff (checks_off) &settled_history && views_in_total > 1);
