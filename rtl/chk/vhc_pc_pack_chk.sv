@@ -136,6 +136,18 @@ module vhc_pc_pack_chk
       pack_egress_words[0]
   ));
 
+  second_word_known :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pack_egress_word_count >= PC_WORD_COUNT_W'(2) |-> !$isunknown(
+      pack_egress_words[1]
+  ));
+
+  third_word_known :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pack_egress_word_count == PC_WORD_COUNT_W'(3) |-> !$isunknown(
+      pack_egress_words[2]
+  ));
+
   release_allowed :
   assert property (@(posedge clk) disable iff (checks_off)
       pack_egress_release == '0 || pack_egress_release == RESERVE_BEAT

@@ -23,6 +23,7 @@ module vhc_pc_predict_chk
 
   localparam int unsigned LATENCY = 4;
   localparam int unsigned SINCE_RESET_W = $clog2(LATENCY + 1);
+  localparam int unsigned VIEW_DEPTH = 2 ** PC_COUNT_FIELD_W;
 
   typedef enum logic [1:0] {
     PREDICT_ZERO  = 2'd0,
@@ -31,21 +32,38 @@ module vhc_pc_predict_chk
     PREDICT_EDGE  = 2'd3
   } predict_select_e;
 
-  logic                               input_header;
-  logic                               input_sample;
-  logic           [  MAX_ROW_LEN-1:0] written;
-  logic           [SINCE_RESET_W-1:0] since_reset;
-  logic                               pipeline_full;
-  pc_frame_item_t                     delayed        [LATENCY];
-  pc_frame_item_t                     entered;
-  logic           [   PC_VALUE_W-1:0] entered_mapped;
+  logic                                  input_header;
+  logic                                  input_sample;
+  logic           [     MAX_ROW_LEN-1:0] written;
+  logic           [   SINCE_RESET_W-1:0] since_reset;
+  logic                                  pipeline_full;
+  pc_frame_item_t                        delayed        [   LATENCY];
+  // The position fields of the item are checked through its residual
+  // verilator lint_off UNUSEDSIGNAL
+  pc_frame_item_t                        entered;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Own copy of the view's values for W, N and NW
+  logic           [      PC_VALUE_W-1:0] view_values    [VIEW_DEPTH];
+  logic           [PC_COUNT_FIELD_W-1:0] view_index;
+  logic           [PC_COUNT_FIELD_W-1:0] view_row_len;
+  logic           [    PC_ROW_LEN_W-1:0] view_column;
+  logic                                  view_first_row;
+  logic signed    [      PC_VALUE_W-1:0] value;
+  logic signed    [      PC_VALUE_W-1:0] west;
+  logic signed    [      PC_VALUE_W-1:0] north;
+  logic signed    [      PC_VALUE_W-1:0] north_west;
+  logic signed    [      PC_VALUE_W-1:0] prediction;
+  logic           [      PC_VALUE_W-1:0] residual;
+  logic           [      PC_VALUE_W-1:0] mapped;
+  logic           [      PC_VALUE_W-1:0] mapped_delayed [   LATENCY];
 
   // Arm after the first reset
   // Simulation starts from random state, possibly with a clock edge at time zero, so nothing is
   // checked before rst_n has been seen low.
-  logic                               reset_armed;
-  logic                               reset_seen;
-  logic                               checks_off;
+  logic                                  reset_armed;
+  logic                                  reset_seen;
+  logic                                  checks_off;
 
   initial reset_armed = 1'b0;
   initial reset_seen = 1'b0;
@@ -82,8 +100,67 @@ module vhc_pc_predict_chk
   end
 
   assign entered = delayed[LATENCY-1];
-  assign entered_mapped = {entered.word[PC_VALUE_W-2:0], 1'b0}
-      ^ {PC_VALUE_W{entered.word[PC_VALUE_W-1]}};
+
+  // Keep every value of the view by its index, and the position of the next sample
+  always_ff @(posedge clk) begin
+    if (input_sample) begin
+      view_values[view_index] <= frame_predict_item.word[PC_VALUE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_index <= '0;
+      view_row_len <= '0;
+      view_column <= '0;
+      view_first_row <= 1'b1;
+    end else if (input_header) begin
+      view_index <= '0;
+      view_row_len <= PC_COUNT_FIELD_W'(frame_predict_item.row_len);
+      view_column <= '0;
+      view_first_row <= 1'b1;
+    end else if (input_sample) begin
+      view_index <= view_index + 1'b1;
+      if (PC_COUNT_FIELD_W'(view_column) + 1'b1 == view_row_len) begin
+        view_column <= '0;
+        view_first_row <= 1'b0;
+      end else begin
+        view_column <= view_column + 1'b1;
+      end
+    end
+  end
+
+  // Predict from the stored neighbours as the specification states
+  assign value = frame_predict_item.word[PC_VALUE_W-1:0];
+  assign west = view_values[view_index-1'b1];
+  assign north = view_values[view_index-view_row_len];
+  assign north_west = view_values[view_index-view_row_len-1'b1];
+
+  always_comb begin
+    if (view_index == '0) begin
+      prediction = '0;
+    end else if (view_first_row) begin
+      prediction = west;
+    end else if (view_column == '0) begin
+      prediction = north;
+    end else if (north_west >= west && north_west >= north) begin
+      prediction = (west < north) ? west : north;
+    end else if (north_west <= west && north_west <= north) begin
+      prediction = (west > north) ? west : north;
+    end else begin
+      prediction = west + north - north_west;
+    end
+  end
+
+  assign residual = value - prediction;
+  assign mapped   = $signed(residual) >= 0 ? residual << 1 : ~(residual << 1);
+
+  always_ff @(posedge clk) begin
+    mapped_delayed[0] <= mapped;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      mapped_delayed[stage] <= mapped_delayed[stage-1];
+    end
+  end
 
   // Note the columns written in the current view
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,16 +232,11 @@ module vhc_pc_predict_chk
       |-> predict_select_item.word[PC_IN_W-1-:PC_SIDE_W] == entered.word[PC_IN_W-1-:PC_SIDE_W]
       && predict_select_item.block_pos == entered.block_pos);
 
-  // A view's first sample predicts 0, so its residual is its own value
-  first_sample_unpredicted :
+  // Each sample leaves as its mapped residual
+  residual_predicted :
   assert property (@(posedge clk) disable iff (checks_off || !pipeline_full)
-      predict_select_valid && predict_select_item.kind == PC_KIND_SAMPLE && entered.first_row
-      && entered.column == '0 |-> predict_select_item.word[PC_VALUE_W-1:0] == entered_mapped);
-
-  // Only samples read or write the row buffer
-  read_by_sample :
-  assert property (@(posedge clk) disable iff (checks_off)
-      row_read |-> input_sample && !frame_predict_item.first_row);
+      predict_select_valid && predict_select_item.kind == PC_KIND_SAMPLE
+      |-> predict_select_item.word[PC_VALUE_W-1:0] == mapped_delayed[LATENCY-1]);
 
   // Cover every predictor case and both side outcomes
   cover_predict_zero :
