@@ -23,6 +23,10 @@ PC_NARROW = SimConfig(build="pc", name="pc_count8_row128", parameters={"COUNT_W"
 IRQ_SETTLE_CYCLES = 8
 MEETING_OFFSETS = (-2, -1, 0, 1, 2)
 SATURATION_EVENTS = 300
+EVENT_LEAD_CYCLES = 4
+EVENT_WAIT_CYCLES = 400
+LONG_WAIT_CYCLES = 70_000
+WORD_HOLD_CYCLES = 200
 
 
 @dataclass(frozen=True)
@@ -321,6 +325,30 @@ async def status_bits(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def status_idle_waits_for_block(dut):
+    """IDLE stays low while an open view's last block waits for its trailer, with the output buffer empty."""
+    env = await started(dut)
+    await env.configure(enable=True)
+
+    # The first 16 samples leave as a full block, the last 5 wait for the view to close
+    samples = pc_data.phantom(f"{env.seed}/waiting", pc_data.BLOCK_LEN + 5)
+    data, user, last = pe.view_beats(env.next_header(), samples, None)
+    env.send(data, user, last)
+    await ClockCycles(dut.clk, 200)
+    got = await env.read(pe.REG_STATUS)
+    want = pe.STATUS_VIEW_OPEN | pe.STATUS_OUTPUT_EMPTY
+    check(env, got == want, f"STATUS {got:#x} with a short block waiting, expected {want:#x}")
+
+    # The trailer lets the block go
+    env.send([0x9999], [0], [1])
+    await env.wait_idle()
+    got = await env.read(pe.REG_STATUS)
+    want = pe.STATUS_OUTPUT_EMPTY | pe.STATUS_IDLE
+    check(env, got == want, f"STATUS {got:#x} after the trailer, expected {want:#x}")
+    await env.finish()
+
+
 # Interrupts
 
 
@@ -474,6 +502,155 @@ def long_view_samples() -> np.ndarray:
     return pc_data.constant("long", pe.MAX_VIEW_SAMPLES + 1, value=-5, side=3)
 
 
+# Each event met by the clearing writes
+
+
+class OneReadyCycle:
+    """Output ready for one cycle, then held."""
+
+    def chunk(self) -> list[int]:
+        return [1] + [0] * pe.PATTERN_CHUNK
+
+
+@dataclass(frozen=True)
+class Meeting:
+    """Beats that raise an event exactly once, from an idle block with ENABLE as given."""
+
+    event: str
+    enable: bool
+    beats: tuple = ()
+    held_word: bool = False
+    wait: int = EVENT_WAIT_CYCLES
+
+
+def one_view(samples, trailer: int | None = 0xE0E0) -> tuple:
+    return pe.view_beats(0x4D45_0000, samples, trailer)
+
+
+def joined(*parts) -> tuple:
+    return tuple(np.concatenate([part[index] for part in parts]) for index in range(3))
+
+
+MEETINGS = (
+    Meeting("VIEW_IN", enable=False, beats=one_view([])),
+    Meeting("PACKET_OUT", enable=True, beats=one_view([])),
+    Meeting("VIEW_DROPPED", enable=False, beats=one_view([])),
+    Meeting("NO_TRAILER", enable=False, beats=joined(one_view([], None), one_view([]))),
+    Meeting("LONG", enable=False, beats=one_view(long_view_samples()), wait=LONG_WAIT_CYCLES),
+    Meeting("ORPHAN", enable=True, beats=orphans(1)),
+    Meeting("SAMPLE_IN", enable=True, beats=one_view(pc_data.pack([-77], 5))),
+    Meeting("WORD_OUT", enable=True, held_word=True),
+    Meeting("ESCAPE", enable=True, beats=one_view(pc_data.escapes("meeting", pc_data.BLOCK_LEN, positions=(0,)))),
+    Meeting("BLOCK_ZERO", enable=True, beats=one_view(pc_data.constant("meeting", pc_data.BLOCK_LEN))),
+    Meeting("BLOCK_RAW", enable=True, beats=one_view(pc_data.pack([pc_data.VALUE_MIN], 0))),
+    Meeting("BLOCK_RICE", enable=True, beats=one_view(pc_data.pack([5], 0))),
+)
+
+
+async def run_meeting(env: PcEnv, meeting: Meeting, write: tuple | None, offset: int = 0) -> tuple[int, int]:
+    """Raise the event once from idle, a write (address, data) completing offset cycles after the event's cycle.
+
+    Without a write, the event's cycle is found from the irq pin: irq rises as many cycles after
+    the event as it falls after a clearing write. Returns the event's cycle and the first
+    handshake, both counted from the start of the beats.
+    """
+    dut = env.dut
+    await env.wait_idle()
+    await env.configure(enable=meeting.enable)
+    if meeting.held_word:
+        env.sink.hold(env.cycle + 1_000_000)
+        env.send(*one_view([]))
+        await ClockCycles(dut.clk, WORD_HOLD_CYCLES)
+    await env.write(pe.REG_IRQ_STATUS, 0xFFF)
+    await env.write(pe.REG_COUNT_BASE + 4 * pe.EV[meeting.event], 0)
+    await FallingEdge(dut.clk)
+    start = env.cycle + EVENT_LEAD_CYCLES
+    accepted = len(env.accept_cycles)
+
+    async def begin() -> None:
+        await mid_cycle(env, start)
+        if meeting.held_word:
+            env.set_ready(OneReadyCycle())
+            env.sink.hold(start)
+        else:
+            env.send(*meeting.beats)
+
+    async def write_at(cycle: int) -> None:
+        await ClockCycles(dut.clk, max(1, cycle - 8 - env.cycle))
+        await mid_cycle(env, cycle - 3)
+        await env.write(*write)
+
+    async def irq_rise() -> int | None:
+        for _ in range(meeting.wait):
+            await FallingEdge(dut.clk)
+            if int(dut.irq.value):
+                return env.cycle
+        return None
+
+    tasks = [cocotb.start_soon(begin())]
+    event = None
+    if write is None:
+        rise = await irq_rise()
+        assert rise is not None, f"irq never rose for {meeting.event}"
+        event = rise - env.irq_fall - start
+    else:
+        event = env.meeting_cycles[meeting.event]
+        tasks.append(cocotb.start_soon(write_at(start + event + offset)))
+    for task in tasks:
+        await task
+    await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
+    if write is not None:
+        planned = start + event + offset
+        check(env, env.write_cycles[-1] == planned, f"{meeting.event}: write completed in cycle {env.write_cycles[-1]}, planned {planned}")
+    handshake = env.accept_cycles[accepted] - start if len(env.accept_cycles) > accepted else None
+    return event, handshake
+
+
+async def settle_meeting(env: PcEnv, meeting: Meeting) -> None:
+    """Let the beats of a trial finish, and release a held output."""
+    if meeting.held_word:
+        env.set_ready(pe.ReadyPattern("always"))
+        env.sink.hold(-1)
+    await env.wait_idle(timeout=meeting.wait + 50_000)
+
+
+@cocotb.test()
+async def clear_meets_every_event(dut):
+    """Each counter and each IRQ_STATUS bit cleared in the cycle of its event and in the cycle after it."""
+    env = await started(dut)
+    record_accepts(env)
+
+    # The cycles from a clearing write to irq low, which are also those from an event to irq high
+    _, env.irq_fall = await measure_latencies(env, pe.EV["ORPHAN"])
+    env.meeting_cycles = {}
+    for meeting in MEETINGS:
+        index = pe.EV[meeting.event]
+        counter = pe.REG_COUNT_BASE + 4 * index
+        await env.wait_idle()
+        await env.write(pe.REG_IRQ_ENABLE, 1 << index)
+        event, handshake = await run_meeting(env, meeting, None)
+        env.meeting_cycles[meeting.event] = event
+        await settle_meeting(env, meeting)
+        env.log.info(f"regs: {meeting.event} occurs {event} cycles after its beats start")
+
+        # A clear in the event's cycle keeps it, and a clear one cycle later removes it
+        for offset, want in ((0, 1), (1, 0)):
+            _, again = await run_meeting(env, meeting, (counter, 0), offset)
+            got = await env.read(counter)
+            check(env, again == handshake, f"{meeting.event}: first handshake at {again}, {handshake} before")
+            check(env, got == want, f"{meeting.event}: counter cleared {offset} cycles after the event reads {got}, expected {want}")
+            await settle_meeting(env, meeting)
+            _, again = await run_meeting(env, meeting, (pe.REG_IRQ_STATUS, 1 << index), offset)
+            got = await env.read(pe.REG_IRQ_STATUS) >> index & 1
+            check(env, again == handshake, f"{meeting.event}: first handshake at {again}, {handshake} before")
+            check(env, got == want, f"{meeting.event}: status bit cleared {offset} cycles after the event reads {got}, expected {want}")
+            await settle_meeting(env, meeting)
+        env.log.info(f"regs: {meeting.event} met by a counter write and a W1C write")
+    await env.write(pe.REG_IRQ_ENABLE, 0)
+    await env.wait_idle()
+    finish_checks(env)
+
+
 @cocotb.test()
 async def every_event_counted(dut):
     """A run that raises all twelve events, every counter against the model, and any write clearing a counter."""
@@ -600,6 +777,10 @@ def test_status_bits():
     _run(PC, "status_bits", "pc_regs_status")
 
 
+def test_status_idle_waits_for_block():
+    _run(PC, "status_idle_waits_for_block", "pc_regs_status_waiting")
+
+
 def test_irq_status_and_enable():
     _run(PC, "irq_status_and_enable", "pc_regs_irq")
 
@@ -614,3 +795,7 @@ def test_every_event_counted():
 
 def test_counter_saturation():
     _run(PC_NARROW, "counter_saturation", "pc_regs_saturation")
+
+
+def test_clear_meets_every_event():
+    _run(PC, "clear_meets_every_event", "pc_regs_every_meeting")

@@ -21,7 +21,6 @@ bind vhc_pc_ctrl vhc_pc_ctrl_chk #(
     .ctrl_frame_row_len  (ctrl_frame_row_len),
     .frame_ctrl_view_open(frame_ctrl_view_open),
     .frame_ctrl_dropping (frame_ctrl_dropping),
-    .frame_ctrl_idle     (frame_ctrl_idle),
     .egress_ctrl_empty   (egress_ctrl_empty),
     .unit_ctrl_events    (unit_ctrl_events),
     .irq_status          (irq_status_q),

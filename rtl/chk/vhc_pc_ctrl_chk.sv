@@ -23,7 +23,6 @@ module vhc_pc_ctrl_chk
     input logic [ PC_ROW_LEN_W-1:0]              ctrl_frame_row_len,
     input logic                                  frame_ctrl_view_open,
     input logic                                  frame_ctrl_dropping,
-    input logic                                  frame_ctrl_idle,
     input logic                                  egress_ctrl_empty,
     input logic [PC_NUM_EVENTS-1:0]              unit_ctrl_events,
     input logic [PC_NUM_EVENTS-1:0]              irq_status,
@@ -33,6 +32,7 @@ module vhc_pc_ctrl_chk
 
   localparam int unsigned WORD_W = PC_APB_ADDR_W - 2;
   localparam logic [WORD_W-1:0] COUNT_BASE_WORD = PC_REG_COUNT_BASE[PC_APB_ADDR_W-1:2];
+  localparam logic [PC_APB_DATA_W-1:0] CTRL_FIELDS = (1 << PC_CTRL_ENABLE) | (1 << PC_CTRL_FORCE_RAW);
 
   // Arm after the second clock edge in reset
   // Simulation starts from random state, and a flop whose reset was already low at time
@@ -74,7 +74,6 @@ module vhc_pc_ctrl_chk
   logic                     write_done;
   logic [PC_NUM_EVENTS-1:0] clear_mask;
   logic [PC_NUM_EVENTS-1:0] count_clear;
-  logic [PC_APB_DATA_W-1:0] status_expected;
 
   assign word = paddr[PC_APB_ADDR_W-1:2];
   assign count_hit = word >= COUNT_BASE_WORD && word < COUNT_BASE_WORD + WORD_W'(PC_NUM_EVENTS);
@@ -97,14 +96,6 @@ module vhc_pc_ctrl_chk
     for (int i = 0; i < PC_NUM_EVENTS; i++) begin
       count_clear[i] = write_done && word == COUNT_BASE_WORD + WORD_W'(i);
     end
-  end
-
-  always_comb begin
-    status_expected = '0;
-    status_expected[PC_STATUS_VIEW_OPEN] = frame_ctrl_view_open;
-    status_expected[PC_STATUS_DROPPING] = frame_ctrl_dropping;
-    status_expected[PC_STATUS_OUTPUT_EMPTY] = egress_ctrl_empty;
-    status_expected[PC_STATUS_IDLE] = frame_ctrl_idle && egress_ctrl_empty;
   end
 
   // Keep two cycles of events and clears
@@ -240,12 +231,33 @@ module vhc_pc_ctrl_chk
       ctrl_frame_row_len
   )));
 
+  ctrl_read :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pready && !pwrite && word == PC_REG_CTRL[PC_APB_ADDR_W-1:2]
+      |-> prdata[PC_CTRL_ENABLE] == $past(
+      ctrl_frame_enable
+  ) && prdata[PC_CTRL_FORCE_RAW] == $past(
+      ctrl_frame_force_raw
+  ) && (prdata & ~CTRL_FIELDS) == '0);
+
+  irq_enable_read :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pready && !pwrite && word == PC_REG_IRQ_ENABLE[PC_APB_ADDR_W-1:2]
+      |-> prdata == PC_APB_DATA_W'($past(
+      irq_enable
+  )));
+
+  // The top-level checker holds IDLE to the reservations, and these bits to their units
   status_read :
   assert property (@(posedge clk) disable iff (checks_off)
       pready && !pwrite && word == PC_REG_STATUS[PC_APB_ADDR_W-1:2]
-      |-> prdata == $past(
-      status_expected
-  ));
+      |-> prdata[PC_STATUS_VIEW_OPEN] == $past(
+      frame_ctrl_view_open
+  ) && prdata[PC_STATUS_DROPPING] == $past(
+      frame_ctrl_dropping
+  ) && prdata[PC_STATUS_OUTPUT_EMPTY] == $past(
+      egress_ctrl_empty
+  ) && prdata[PC_APB_DATA_W-1:PC_STATUS_IDLE+1] == '0);
 
   irq_status_read :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -289,13 +301,106 @@ module vhc_pc_ctrl_chk
 
     count_saturated_cover :
     cover property (@(posedge clk) disable iff (checks_off) counter_counts[i] == '1);
-
-    clear_meets_event_cover :
-    cover property (@(posedge clk) disable iff (checks_off) count_clear[i] && unit_ctrl_events[i]);
-
-    irq_clear_meets_event_cover :
-    cover property (@(posedge clk) disable iff (checks_off) clear_mask[i] && unit_ctrl_events[i]);
   end
+
+  // A counter cleared in the cycle of its event, one cover per event
+  // The covers of a generate loop share one count in the simulator, so these are written out.
+  clear_meets_view_in_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_VIEW_IN] && unit_ctrl_events[PC_EV_VIEW_IN]);
+
+  clear_meets_packet_out_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_PACKET_OUT] && unit_ctrl_events[PC_EV_PACKET_OUT]);
+
+  clear_meets_view_dropped_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_VIEW_DROPPED] && unit_ctrl_events[PC_EV_VIEW_DROPPED]);
+
+  clear_meets_no_trailer_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_NO_TRAILER] && unit_ctrl_events[PC_EV_NO_TRAILER]);
+
+  clear_meets_long_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_LONG] && unit_ctrl_events[PC_EV_LONG]);
+
+  clear_meets_orphan_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_ORPHAN] && unit_ctrl_events[PC_EV_ORPHAN]);
+
+  clear_meets_sample_in_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_SAMPLE_IN] && unit_ctrl_events[PC_EV_SAMPLE_IN]);
+
+  clear_meets_word_out_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_WORD_OUT] && unit_ctrl_events[PC_EV_WORD_OUT]);
+
+  clear_meets_escape_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_ESCAPE] && unit_ctrl_events[PC_EV_ESCAPE]);
+
+  clear_meets_block_zero_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_BLOCK_ZERO] && unit_ctrl_events[PC_EV_BLOCK_ZERO]);
+
+  clear_meets_block_raw_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_BLOCK_RAW] && unit_ctrl_events[PC_EV_BLOCK_RAW]);
+
+  clear_meets_block_rice_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      count_clear[PC_EV_BLOCK_RICE] && unit_ctrl_events[PC_EV_BLOCK_RICE]);
+
+  // A status bit cleared in the cycle of its event
+  irq_clear_meets_view_in_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_VIEW_IN] && unit_ctrl_events[PC_EV_VIEW_IN]);
+
+  irq_clear_meets_packet_out_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_PACKET_OUT] && unit_ctrl_events[PC_EV_PACKET_OUT]);
+
+  irq_clear_meets_view_dropped_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_VIEW_DROPPED] && unit_ctrl_events[PC_EV_VIEW_DROPPED]);
+
+  irq_clear_meets_no_trailer_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_NO_TRAILER] && unit_ctrl_events[PC_EV_NO_TRAILER]);
+
+  irq_clear_meets_long_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_LONG] && unit_ctrl_events[PC_EV_LONG]);
+
+  irq_clear_meets_orphan_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_ORPHAN] && unit_ctrl_events[PC_EV_ORPHAN]);
+
+  irq_clear_meets_sample_in_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_SAMPLE_IN] && unit_ctrl_events[PC_EV_SAMPLE_IN]);
+
+  irq_clear_meets_word_out_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_WORD_OUT] && unit_ctrl_events[PC_EV_WORD_OUT]);
+
+  irq_clear_meets_escape_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_ESCAPE] && unit_ctrl_events[PC_EV_ESCAPE]);
+
+  irq_clear_meets_block_zero_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_BLOCK_ZERO] && unit_ctrl_events[PC_EV_BLOCK_ZERO]);
+
+  irq_clear_meets_block_raw_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_BLOCK_RAW] && unit_ctrl_events[PC_EV_BLOCK_RAW]);
+
+  irq_clear_meets_block_rice_cover :
+  cover property (@(posedge clk) disable iff (checks_off)
+      clear_mask[PC_EV_BLOCK_RICE] && unit_ctrl_events[PC_EV_BLOCK_RICE]);
 
   // Interesting cases
   row_len_refused_cover :
