@@ -21,6 +21,8 @@ MEETING_OFFSETS = (-1, 0, 1)
 MEETING_SAMPLES = 70
 STALL_CYCLES = 3000
 LIMIT_HOLD_CYCLES = 2000
+OUTPUT_WORDS = 88
+FILL_SETTLE_CYCLES = 1500
 
 
 async def started(dut, **options) -> PcEnv:
@@ -357,6 +359,67 @@ async def sample_limit(dut):
     await env.finish()
 
 
+# The largest residual
+
+
+@cocotb.test()
+async def largest_residual(dut):
+    """Views that open with -2^23, whose residual 2^24 - 1 is the largest, coded as RAW or as an escape."""
+    env = await started(dut)
+    await env.configure(enable=True, row_len=16)
+    sizes = (1, 16, 33)
+
+    # The first sample predicts 0, and the extremes that follow differ by one modulo 2^24
+    for count in sizes:
+        samples = pc_data.alternating(f"{env.seed}/extremes{count}", count + 1, 16)[1:]
+        env.send_view(env.next_header(), samples, 0x3000 + count)
+    await env.wait_idle()
+    for count, packet in zip(sizes, env.scoreboard.decoded[-len(sizes) :]):
+        first = packet.samples[0] & pe.VALUE_MASK
+        check(env, first == 1 << 23, f"view of {count}: first sample {first:#08x}, expected 0x800000")
+        coded = packet.options[0] == dec.OPT_RAW or 0 in packet.escapes
+        check(env, coded, f"view of {count}: first block option {packet.options[0]}, escapes {packet.escapes[:4]}")
+    env.log.info(f"modes: {len(sizes)} views opened with -2^23")
+    await env.finish()
+
+
+# Every output word held
+
+
+@cocotb.test()
+async def headers_fill_every_credit(dut):
+    """Headers of empty views with the output held take every output word, and ROW_LEN written as the last one is taken reaches only later headers."""
+    env = await started(dut)
+    await env.configure(enable=True)
+    hold = env.cycle + STALL_CYCLES
+    env.sink.hold(hold)
+    first = len(env.accept_cycles)
+
+    # A header takes one word, and a header that closes an empty view takes three more for
+    # the view's END and final words, so 1 + 29 x 3 words fill the 88
+    filling = (OUTPUT_WORDS - 1) // 3 + 1
+    for _ in range(filling + 2):
+        env.send_view(env.next_header(), [], None)
+
+    # Write ROW_LEN in the cycle the last header that fits is taken
+    while len(env.accept_cycles) - first < filling and env.cycle < hold - 100:
+        await FallingEdge(dut.clk)
+    await env.write(pe.REG_ROW_LEN, 64)
+    await ClockCycles(dut.clk, FILL_SETTLE_CYCLES)
+    taken = len(env.accept_cycles) - first
+    check(env, taken == filling, f"{taken} headers taken with the output held, expected {filling}")
+    check(env, env.cycle < hold, "the output hold ended before the input was counted")
+
+    # The last header taken keeps the old ROW_LEN, the ones after it take the new one
+    env.send([0x7E7E], [0], [1])
+    await env.wait_idle(timeout=STALL_CYCLES + 50_000)
+    row_lens = [packet.row_len for packet in env.scoreboard.decoded[filling - 2 :]]
+    check(env, row_lens == [128, 128, 64, 64], f"ROW_LEN of the last four packets {row_lens}, expected [128, 128, 64, 64]")
+    check(env, min(packet.first_cycle for packet in env.sink.packets) > hold, "a packet left while the output was held")
+    env.log.info(f"modes: {taken} headers fill {OUTPUT_WORDS} output words, {len(env.sink.packets)} packets")
+    await env.finish()
+
+
 # pytest entry points
 
 
@@ -390,3 +453,11 @@ def test_orphan_beats():
 
 def test_sample_limit():
     _run("sample_limit", "pc_modes_limit")
+
+
+def test_largest_residual():
+    _run("largest_residual", "pc_modes_largest")
+
+
+def test_headers_fill_every_credit():
+    _run("headers_fill_every_credit", "pc_modes_fill")
