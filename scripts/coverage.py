@@ -17,7 +17,7 @@ REPO_DIR = Path(__file__).resolve().parents[1]
 RTL_DIR = REPO_DIR / "rtl"
 CHECKER_DIR = RTL_DIR / "chk"
 EXCLUSION_FILE = REPO_DIR / "dv" / "coverage_exclusions.txt"
-OUTPUT_DIR = REPO_DIR / "build" / "coverage"
+OUTPUT_DIR = Path(os.environ.get("VHC_COVERAGE_DIR", REPO_DIR / "build" / "coverage")).resolve()
 DATA_NAME = "coverage.dat"
 TARGET_PERCENT = 90.0
 
@@ -30,6 +30,22 @@ BRANCH_COMMENTS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 # Name prefixes of the cover-point checkers of the projection compressor and of the engine
 COVER_STEMS = ("vhc_pc_cover_", "vhc_cover_")
 COVER_PREFIXES = tuple(f"rtl/chk/{stem}" for stem in COVER_STEMS)
+
+# The compressor's assertion checkers, whose cover properties count as well
+CHECKER_COVER_GLOB = "vhc_pc_*_chk.sv"
+
+# Checker covers that no input can reach, each with its reason
+UNREACHABLE_COVERS = {
+    ("rtl/chk/vhc_pc_egress_chk.sv", "banks_full_cover"): (
+        "The output holds at most PC_CREDITS = 88 words, skid and read pipeline included, "
+        "so the 128-word banks never fill."
+    ),
+    ("rtl/chk/vhc_pc_egress_chk.sv", "skid_held_cover"): (
+        "A second skid word needs the banks short of room or two cycles of two or more words. "
+        "The banks keep at least 40 entries free, and only a trailer item makes more than one "
+        "word while every trailer item is followed by a header item of one word."
+    ),
+}
 
 # Each block must reach the target on its own; shared library modules count with the engine
 BLOCKS = (("calibration engine", lambda name: not name.startswith("vhc_pc_")),
@@ -173,16 +189,39 @@ def read_exclusions() -> list[Exclusion]:
     return exclusions
 
 
-def cover_labels() -> dict[tuple[str, str], int]:
-    """Every cover property written in the cover-point checkers, each counted from zero."""
+def cover_files() -> list[Path]:
+    """The cover-point checkers and the compressor's assertion checkers."""
     files = sorted(path for stem in COVER_STEMS for path in CHECKER_DIR.glob(f"{stem}*.sv"))
     if not files:
         raise CoverageError(f"no cover-point checkers ({', '.join(f'rtl/chk/{stem}*.sv' for stem in COVER_STEMS)}) found")
+    checkers = sorted(CHECKER_DIR.glob(CHECKER_COVER_GLOB))
+    if not checkers:
+        raise CoverageError(f"no compressor checkers (rtl/chk/{CHECKER_COVER_GLOB}) found")
+    return files + checkers
+
+
+def cover_labels() -> dict[tuple[str, str], int]:
+    """Every cover property written in the counted checkers, each counted from zero."""
     labels = {}
-    for path in files:
+    for path in cover_files():
+        file = path.relative_to(REPO_DIR).as_posix()
         for label in COVER_LABEL.findall(path.read_text()):
-            labels[(path.relative_to(REPO_DIR).as_posix(), label)] = 0
+            if (file, label) in labels:
+                raise CoverageError(f"cover label {label} appears twice in {file}")
+            labels[(file, label)] = 0
     return labels
+
+
+def cover_name(file: str, label: str) -> str:
+    """Report name of a cover: the cover module's stem, or the checker's name without vhc_."""
+    name = Path(file).stem
+    stem = next((name.removeprefix(prefix) for prefix in COVER_STEMS if name.startswith(prefix)), None)
+    return f"{stem if stem is not None else name.removeprefix('vhc_')}.{label}"
+
+
+def shown(path: Path) -> str:
+    """A path relative to the repository where it lies inside it."""
+    return path.relative_to(REPO_DIR).as_posix() if path.is_relative_to(REPO_DIR) else str(path)
 
 
 def percent(hit: int, total: int) -> float:
@@ -230,12 +269,13 @@ def main() -> int:
     # Sum each point over instances and builds
     points: dict[Point, int] = defaultdict(int)
     covers = cover_labels()
+    cover_sources = {file for file, _ in covers}
     for fields, count in read_data(merged):
         kind = fields.get("t", "")
         source = relative_source(fields.get("f", ""))
         if source is None:
             continue
-        if kind == "user" and source.startswith(COVER_PREFIXES):
+        if kind == "user" and (source.startswith(COVER_PREFIXES) or source in cover_sources):
             key = (source, fields.get("o", ""))
             if key not in covers:
                 raise CoverageError(f"cover point {key[1]} in {source} is not a labelled cover property")
@@ -323,19 +363,27 @@ def main() -> int:
             report.append(f"  {point.file}:{point.line} {point.comment or point.kind}")
 
     # Report every cover point with its count over the suite
+    # An unreachable cover that is hit fails too, because its reason is then wrong.
+    for key in sorted(set(UNREACHABLE_COVERS) - set(covers)):
+        problems.append(f"unreachable cover {key[1]} ({key[0]}) is not a cover property there")
     report += ["", f"{'cover point':52} {'hits':>10}"]
     for (file, label), count in sorted(covers.items()):
-        name = Path(file).stem
-        stem = next(name.removeprefix(prefix) for prefix in COVER_STEMS if name.startswith(prefix))
-        report.append(f"{stem + '.' + label:52} {count:10}")
-        if count == 0:
+        excluded = (file, label) in UNREACHABLE_COVERS
+        report.append(f"{cover_name(file, label):52} {count:10}{'  unreachable' if excluded else ''}")
+        if excluded and count:
+            problems.append(f"cover point {label} ({file}) is listed as unreachable but was hit {count} times")
+        elif not excluded and count == 0:
             problems.append(f"cover point {label} ({file}) was never hit")
+    report += ["", "unreachable cover points (cover, reason):"]
+    report += [f"  {cover_name(file, label)}: {reason}" for (file, label), reason in sorted(UNREACHABLE_COVERS.items())]
+    counted = [count for key, count in covers.items() if key not in UNREACHABLE_COVERS]
+    report.append(f"cover points hit: {sum(count > 0 for count in counted)} of {len(counted)}, "
+                  f"{len(UNREACHABLE_COVERS)} unreachable not counted")
 
     text = "\n".join(report) + "\n"
     (OUTPUT_DIR / "report.txt").write_text(text)
     print(text, end="")
-    log(f"annotated sources in {annotate_dir.relative_to(REPO_DIR)}, report in "
-        f"{(OUTPUT_DIR / 'report.txt').relative_to(REPO_DIR)}")
+    log(f"annotated sources in {shown(annotate_dir)}, report in {shown(OUTPUT_DIR / 'report.txt')}")
     for problem in problems:
         log(f"FAILED {problem}")
     if problems:
