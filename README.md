@@ -243,8 +243,10 @@ Features:
 - Costs of every option computed in parallel as the samples pass, the cheapest chosen
   with a fixed tie rule, and a sample ring that holds each block until its option is
   known, so gaps in the input and late trailers never release a sample early.
-- Output room reserved per input beat (one word, three for a trailer), a two-word FIFO
-  write port and a skid word, so a long output stall stops the input and loses nothing.
+- Output room reserved per input beat (one word, three for a trailer, 88 words in all),
+  a two-word FIFO write port and a skid word, so a long output stall stops the input and
+  loses nothing, and the words queued ahead of a trailer after a stall still leave within
+  the latency bound.
 - APB4 registers, 12 saturating event counters (width `COUNT_W`, 32 in the product) with
   interrupt status and one level interrupt.
 
@@ -258,12 +260,12 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Lossless | every input word back bit-exact from the model decoder | every packet of every test equal word for word to the model encoder and decoded back to its input words, side fields included, malformed views included | `make test` (`test_pc_*.py`) |
 | Throughput | one input beat a cycle, views of 16 samples or more, output ready low in 10% of cycles at random, input ready always high | input ready high in every cycle over 40,440 beats of full-range white noise with random side fields and about 24,000 beats of phantom data (output ready low in 9.8% of cycles) | `make test` (`test_pc_stream.py`, throughput) |
 | Long output stalls | input ready low, nothing lost | 101 packets through stalls, input ready low for 23,946 cycles, every word accounted for | `make test` (`test_pc_stream.py`) |
-| Latency | final word within 100 cycles of the trailer's handshake, output ready | worst 38, mean 35 cycles over 280 views | `make test` (`test_pc_stream.py`, latency) |
+| Latency | final word within 100 cycles of the trailer's handshake, output ready | worst 38, mean 35 cycles over 280 views; worst 78 cycles over 107 views whose trailer was taken just after a stall of 3,000 cycles, with every reservation held | `make test` (`test_pc_stream.py`, latency and latency after a stall) |
 | Block bound | no block over 534 bits | worst full block 534 bits, short block 510, sample 64 bits (model, constructed cases); worst-case data 33.35 bits a sample (white noise, random side fields) | `make test` (`dv/model/test_pc_model_selfcheck.py`, `test_pc_stream.py`) |
 | Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 64 cover points hit (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 4 proofs. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Bounded at 18 cycles: the sample ring's bound, option queue and entry order (see known issues) | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +848 ps before placement, data pins only, with the constraints in force before the port minimum delays and clock uncertainty were added; 42,422 standard cells (7,084 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,320 um^2 | `make synth BUILDS=pc` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
 | Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not run | `make pnr` |
 | Gate level | reset from X and one stream test on the routed netlist | not run | `make gl` |
 
