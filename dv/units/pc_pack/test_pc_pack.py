@@ -1,7 +1,5 @@
 """Coder and packer unit tests."""
 
-import hashlib
-import os
 import time
 import zlib
 from dataclasses import dataclass, field
@@ -9,10 +7,10 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from tb.runner import SimConfig, run_test
+from tb.unit_bench import rng, start_bench
 
 MODULE = Path(__file__).stem
 
@@ -68,12 +66,6 @@ EVENT_ESCAPE = 1
 EVENT_ZERO = 2
 EVENT_RAW = 4
 EVENT_RICE = 8
-
-
-def rng(salt):
-    """Random generator named by the run's seed and a salt."""
-    name = f"{os.environ['VHC_SEED_NAME']}/{salt}"
-    return np.random.default_rng(int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little"))
 
 
 def pack_item(**fields):
@@ -492,16 +484,8 @@ def gaps_random(generator):
 # Bench
 
 
-async def start(dut):
-    dut.in_valid.value = 0
-    dut.in_item.value = 0
-    dut.rst_n.value = 0
-    Clock(dut.clk, 2, unit="ns").start()
-    for _ in range(3):
-        await FallingEdge(dut.clk)
-        assert dut.out_word_count.value == 0, "words out in reset"
-        assert dut.out_release.value == 0, "release out in reset"
-    dut.rst_n.value = 1
+BENCH_INPUTS = ("in_valid", "in_item")
+RESET_LOW_OUTPUTS = ("out_word_count", "out_release")
 
 
 async def drive(dut, schedule, report_every=5_000):
@@ -620,7 +604,7 @@ async def pack_views(dut):
             schedule.add_view(view, gaps)
         dut._log.info("%s: %d views from cycle %d", name, len(views), start_cycle)
 
-    await start(dut)
+    await start_bench(dut, BENCH_INPUTS, RESET_LOW_OUTPUTS)
     seen = await drive(dut, schedule)
     failures = check(dut, schedule, seen)
     assert not failures, "\n".join(failures)
@@ -663,7 +647,7 @@ async def pack_reset_in_traffic(dut):
     for view in worked_examples()[0]:
         schedule.add_view(view, gaps_back_to_back)
 
-    await start(dut)
+    await start_bench(dut, BENCH_INPUTS, RESET_LOW_OUTPUTS)
     seen = await drive(dut, schedule)
     failures = check(dut, schedule, seen)
     _, _, _, _, lost = schedule.expected()

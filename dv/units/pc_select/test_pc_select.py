@@ -1,17 +1,14 @@
 """Option selection unit tests."""
 
-import hashlib
-import os
 import time
 from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
-import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from tb.runner import SimConfig, run_test
+from tb.unit_bench import rng, start_bench
 
 MODULE = Path(__file__).stem
 
@@ -112,12 +109,6 @@ SEL_ITEM = Layout(
     ]
 )
 CLOSE = Layout(list(CLOSE_FIELDS))
-
-
-def rng(salt):
-    """Random generator named by the run's seed and a salt."""
-    name = f"{os.environ['VHC_SEED_NAME']}/{salt}"
-    return np.random.default_rng(int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little"))
 
 
 # Reference choice
@@ -425,15 +416,8 @@ def directed_views(generator):
 # Bench
 
 
-async def start(dut):
-    dut.predict_select_valid.value = 0
-    dut.predict_select_item.value = 0
-    dut.rst_n.value = 0
-    Clock(dut.clk, 2, unit="ns").start()
-    for _ in range(3):
-        await FallingEdge(dut.clk)
-        assert dut.select_code_valid.value == 0, "select_code_valid high in reset"
-    dut.rst_n.value = 1
+BENCH_INPUTS = ("predict_select_valid", "predict_select_item")
+RESET_LOW_OUTPUTS = ("select_code_valid",)
 
 
 async def drive(dut, schedule):
@@ -574,7 +558,7 @@ async def select_random_views(dut):
     assert stats.longest_trailer_wait >= 2000, "no trailer held back"
     dut._log.info("%d items over %d cycles", len(schedule.expected), len(schedule.valid))
 
-    await start(dut)
+    await start_bench(dut, BENCH_INPUTS, RESET_LOW_OUTPUTS)
     seen = await drive(dut, schedule)
     failures = check_run(dut._log, schedule, seen, "random views")
     assert not failures, "\n".join(failures)
@@ -598,7 +582,7 @@ async def select_full_rate(dut):
     report_stats(dut._log, schedule.stats)
     dut._log.info("%d items over %d cycles", len(schedule.expected), len(schedule.valid))
 
-    await start(dut)
+    await start_bench(dut, BENCH_INPUTS, RESET_LOW_OUTPUTS)
     seen = await drive(dut, schedule)
     failures = check_run(dut._log, schedule, seen, "full rate")
     assert not failures, "\n".join(failures)
@@ -630,7 +614,7 @@ async def select_reset_in_traffic(dut):
         schedule.add_view(view)
     schedule.idle(10)
 
-    await start(dut)
+    await start_bench(dut, BENCH_INPUTS, RESET_LOW_OUTPUTS)
     seen = await drive(dut, schedule)
 
     # Items of a cut view may leave before the reset or not at all, and nothing older leaves after it
