@@ -547,7 +547,7 @@ MEETINGS = (
 )
 
 
-async def run_meeting(env: PcEnv, meeting: Meeting, write: tuple | None, offset: int = 0) -> tuple[int, int]:
+async def run_meeting(env: PcEnv, meeting: Meeting, write: tuple | None, offset: int = 0) -> tuple[int, int | None]:
     """Raise the event once from idle, a write (address, data) completing offset cycles after the event's cycle.
 
     Without a write, the event's cycle is found from the irq pin: irq rises as many cycles after
@@ -588,7 +588,6 @@ async def run_meeting(env: PcEnv, meeting: Meeting, write: tuple | None, offset:
         return None
 
     tasks = [cocotb.start_soon(begin())]
-    event = None
     if write is None:
         rise = await irq_rise()
         assert rise is not None, f"irq never rose for {meeting.event}"
