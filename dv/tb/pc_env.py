@@ -14,7 +14,29 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model import vhc_pc_decoder as dec
-from model.vhc_pc_model import PcStreamModel
+from model.vhc_pc_model import (
+    CTRL_ENABLE,
+    CTRL_FORCE_RAW,
+    EVENT_NAMES,
+    ID_VALUE,
+    MAX_SAMPLES as MAX_VIEW_SAMPLES,
+    NUM_EVENTS,
+    REG_BUILD,
+    REG_COUNT_BASE,
+    REG_CTRL,
+    REG_ID,
+    REG_IRQ_ENABLE,
+    REG_IRQ_STATUS,
+    REG_ROW_LEN,
+    REG_STATUS,
+    ROW_LEN_RESET,
+    STATUS_DROPPING,
+    STATUS_IDLE,
+    STATUS_OUTPUT_EMPTY,
+    STATUS_VIEW_OPEN,
+    VALUE_MASK,
+    PcStreamModel,
+)
 from tb.apb import ApbMaster
 from tb.runner import seed_value
 
@@ -25,48 +47,12 @@ QUIET_CYCLES = 64
 MAX_MESSAGES = 40
 PATTERN_CHUNK = 65536
 
-# Registers
-REG_ID = 0x000
-REG_BUILD = 0x004
-REG_CTRL = 0x008
-REG_ROW_LEN = 0x00C
-REG_STATUS = 0x010
-REG_IRQ_STATUS = 0x100
-REG_IRQ_ENABLE = 0x104
-REG_COUNT_BASE = 0x200
-ID_VALUE = 0x56485001
-CTRL_ENABLE = 1 << 0
-CTRL_FORCE_RAW = 1 << 1
-STATUS_VIEW_OPEN = 1 << 0
-STATUS_DROPPING = 1 << 1
-STATUS_OUTPUT_EMPTY = 1 << 2
-STATUS_IDLE = 1 << 3
-ROW_LEN_RESET = 128
-
-EVENT_NAMES = (
-    "VIEW_IN",
-    "PACKET_OUT",
-    "VIEW_DROPPED",
-    "NO_TRAILER",
-    "LONG",
-    "ORPHAN",
-    "SAMPLE_IN",
-    "WORD_OUT",
-    "ESCAPE",
-    "BLOCK_ZERO",
-    "BLOCK_RAW",
-    "BLOCK_RICE",
-)
+# Event numbers and the register addresses of the map
 EV = {name: index for index, name in enumerate(EVENT_NAMES)}
-NUM_EVENTS = len(EVENT_NAMES)
 REGISTER_ADDRESSES = frozenset(
     [REG_ID, REG_BUILD, REG_CTRL, REG_ROW_LEN, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE]
     + [REG_COUNT_BASE + 4 * index for index in range(NUM_EVENTS)]
 )
-
-# Framing of the input
-MAX_VIEW_SAMPLES = 65535
-VALUE_MASK = 0xFFFFFF
 
 
 def build_parameters() -> dict:

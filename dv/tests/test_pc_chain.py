@@ -9,8 +9,8 @@ import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from model import vhc_model as vm
+from model import vhc_pc_model as pm
 from model.vhc_pc_decoder import DecodeError, decode_packet
-from model.vhc_pc_model import PcStreamModel
 from tb.apb import ApbMaster
 from tb.axis import AxisSink
 from tb.env import VhcEnv
@@ -20,9 +20,6 @@ from test_stream import extreme_codes, random_tables, set_bits
 MODULE = Path(__file__).stem
 NUM_CONV = 4
 NUM_VIEWS = 6
-PC_CTRL = 0x008
-PC_ROW_LEN = 0x00C
-PC_CTRL_ENABLE = 1
 PC_DRAIN_LIMIT = 20_000
 
 
@@ -165,9 +162,9 @@ async def engine_into_compressor(dut):
     await env.commit(set_bits(env))
 
     # Enable both blocks, one compressor row per detector row
-    error = await env.pc_apb.write(PC_ROW_LEN, vm.ROW_LEN)
+    error = await env.pc_apb.write(pm.REG_ROW_LEN, vm.ROW_LEN)
     assert not error, "compressor refused ROW_LEN 128"
-    error = await env.pc_apb.write(PC_CTRL, PC_CTRL_ENABLE)
+    error = await env.pc_apb.write(pm.REG_CTRL, pm.CTRL_ENABLE)
     assert not error, "compressor refused CTRL"
     await env.enable()
 
@@ -189,7 +186,7 @@ async def engine_into_compressor(dut):
     await ClockCycles(dut.clk, 64)
 
     # Model the compressor on the joint's beats
-    model = PcStreamModel()
+    model = pm.PcStreamModel()
     model.set_config(row_len=vm.ROW_LEN, enable=True, force_raw=False)
     for word, user, last in zip(env.sink.data, env.sink.user, env.sink.last):
         model.beat(word, user, last)
