@@ -6,8 +6,9 @@ import time
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+from gl_watch import BEFORE_RESET, OutputWatch, heartbeat
 from model import vhc_model as vm
 from tb.env import CLOCK_NS, RESET_CYCLES, RESET_SYNC_CYCLES, VhcEnv
 from tests.test_stream import extreme_codes, random_tables, set_bits
@@ -50,7 +51,6 @@ PAYLOAD_OUTPUTS = ("m_axis_tdata", "prdata", "s_axi_bid", "s_axi_rid", "s_axi_rd
 X_START_CYCLES = 4
 IDLE_CYCLES = 64
 STREAM_VIEWS = 2
-HEARTBEAT_CYCLES = 500
 AXI_PROBE_WORDS = 16
 
 
@@ -66,68 +66,6 @@ async def check_build(env: VhcEnv) -> None:
     )
 
 
-class OutputWatch:
-    """Samples every output at each falling edge and records the samples that are not known."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.handles = {name: getattr(dut, name) for name in CONTROL_OUTPUTS + PAYLOAD_OUTPUTS}
-        self.phase = "before reset"
-        self.samples = {}
-        self.unknown = {}
-        self.low_errors = []
-        self.expect_low = False
-
-    def start(self) -> None:
-        cocotb.start_soon(self._run())
-
-    def set_phase(self, phase: str, expect_low: bool = False) -> None:
-        self.phase = phase
-        self.expect_low = expect_low
-
-    async def _run(self) -> None:
-        cycle = 0
-        while True:
-            await FallingEdge(self.dut.clk)
-            await ReadOnly()
-            phase = self.phase
-            self.samples[phase] = self.samples.get(phase, 0) + 1
-            for name, handle in self.handles.items():
-                value = handle.value
-                if not value.is_resolvable:
-                    key = (phase, name)
-                    self.unknown[key] = self.unknown.get(key, 0) + 1
-                elif self.expect_low and name in RESET_LOW_OUTPUTS and int(value) != 0:
-                    self.low_errors.append(f"{phase}, cycle {cycle}: {name} is {int(value)}, expected 0")
-            cycle += 1
-
-    def unknown_count(self, phase: str, name: str) -> int:
-        return self.unknown.get((phase, name), 0)
-
-
-def report_phase(log, watch: OutputWatch, phase: str, names, label: str) -> list[str]:
-    """Log the outputs with unknown samples in one phase and return their names."""
-    samples = watch.samples.get(phase, 0)
-    bad = [name for name in names if watch.unknown_count(phase, name)]
-    if not bad:
-        log.info(f"gl: {phase}: all {len(names)} {label} known in {samples} samples")
-        return bad
-    parts = [f"{name} {watch.unknown_count(phase, name)}/{samples}" for name in bad]
-    log.info(f"gl: {phase}: {label} unknown in some samples: {', '.join(parts)}")
-    return bad
-
-
-async def heartbeat(env: VhcEnv, views: int) -> None:
-    """Log the cycle count and the views out at a fixed interval, because gate-level runs are slow."""
-    start = time.monotonic()
-    while True:
-        await ClockCycles(env.dut.clk, HEARTBEAT_CYCLES)
-        env.log.info(
-            f"gl: cycle {env.cycle}, {env.sink.trailers} of {views} views out, "
-            f"{time.monotonic() - start:.0f} s"
-        )
-
-
 # Phases of the reset check
 RESET_PHASES = ("in reset", "reset synchronizer", "idle after reset", "traffic after reset")
 
@@ -137,7 +75,7 @@ async def reset_from_x(dut):
     """From unknown state, reset makes the control outputs known, and they stay known under traffic."""
     log = dut._log
     env = VhcEnv(dut)
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS, PAYLOAD_OUTPUTS)
 
     # Clock the unknown state with reset high, so the check is seen to start from X
     dut.rst_n.value = 1
@@ -146,20 +84,20 @@ async def reset_from_x(dut):
     Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
     watch.start()
     await ClockCycles(dut.clk, X_START_CYCLES)
-    before = [name for name in CONTROL_OUTPUTS if watch.unknown_count("before reset", name)]
+    before = watch.unknown_names(BEFORE_RESET, CONTROL_OUTPUTS)
     log.info(f"gl: {len(before)} control outputs unknown before reset: {', '.join(before) or 'none'}")
 
     # Assert reset between edges and check from the first rising edge in reset
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     await RisingEdge(dut.clk)
-    watch.set_phase("in reset", expect_low=True)
+    watch.set_phase("in reset", RESET_LOW_OUTPUTS)
     await ClockCycles(dut.clk, RESET_CYCLES)
 
     # Release reset just after an edge, as the environment does
     await Timer(1, unit="ps")
     dut.rst_n.value = 1
-    watch.set_phase("reset synchronizer", expect_low=True)
+    watch.set_phase("reset synchronizer", RESET_LOW_OUTPUTS)
     await ClockCycles(dut.clk, RESET_SYNC_CYCLES)
     watch.set_phase("idle after reset")
     await ClockCycles(dut.clk, IDLE_CYCLES)
@@ -184,12 +122,11 @@ async def reset_from_x(dut):
     # Judge the control outputs
     failures = []
     for phase in RESET_PHASES:
-        bad = report_phase(log, watch, phase, CONTROL_OUTPUTS, "control outputs")
-        failures += [f"{name} unknown {phase}" for name in bad]
-        report_phase(log, watch, phase, PAYLOAD_OUTPUTS, "payload outputs")
-    for problem in watch.low_errors[:10]:
+        failures += watch.report(log, phase, CONTROL_OUTPUTS, "control outputs")
+        watch.report(log, phase, PAYLOAD_OUTPUTS, "payload outputs")
+    for problem in watch.value_errors[:10]:
         log.info(f"gl: {problem}")
-    failures += watch.low_errors
+    failures += watch.value_errors
     assert not failures, f"{len(failures)} output problems, first: {failures[0]}"
     log.info(
         f"gl: {len(CONTROL_OUTPUTS)} control outputs known from the first edge in reset, "
@@ -203,10 +140,10 @@ async def stream_tables(dut):
     wall = time.monotonic()
     env = VhcEnv(dut)
     await env.start()
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS, PAYLOAD_OUTPUTS)
     watch.set_phase("stream test")
     watch.start()
-    cocotb.start_soon(heartbeat(env, STREAM_VIEWS))
+    cocotb.start_soon(heartbeat(env, lambda: f"{env.sink.trailers} of {STREAM_VIEWS} views out"))
     log = env.log
     log.info(f"gl: {env.build.upper()} with {env.num_conv} converters, seed {env.seed}")
     await check_build(env)
@@ -242,5 +179,5 @@ async def stream_tables(dut):
     assert stats.beyond == 0, "correction accuracy target missed"
 
     # Judge the control outputs over the whole test
-    unknown = report_phase(log, watch, "stream test", CONTROL_OUTPUTS, "control outputs")
-    assert not unknown, f"{', '.join(unknown)} unknown during the stream test"
+    unknown = watch.report(log, "stream test", CONTROL_OUTPUTS, "control outputs")
+    assert not unknown, ", ".join(unknown)

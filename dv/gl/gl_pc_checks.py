@@ -11,8 +11,9 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Force, Release
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+from gl_watch import BEFORE_RESET, OutputWatch, heartbeat
 from model.vhc_pc_model import encode_view
 from tb import pc_env as pe
 from tb.apb import ApbMaster
@@ -45,7 +46,6 @@ UNRESET_LIST = "VHC_GL_UNRESET_FLOPS"
 BIT_SELECT = re.compile(r"(\w+)\[(\d+)\]")
 X_START_CYCLES = 4
 IDLE_CYCLES = 32
-HEARTBEAT_CYCLES = 500
 MAX_SHOWN = 10
 
 # Stream test: the views use a row length other than the reset value and end in short blocks
@@ -64,65 +64,6 @@ def fail(log, problems: list[str], what: str) -> None:
     for problem in problems[:MAX_SHOWN]:
         log.info(f"gl: {problem}")
     raise AssertionError(f"{len(problems)} {what}, first: {problems[0]}")
-
-
-class OutputWatch:
-    """Samples the outputs at each falling edge and records unknown and unexpected values."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.log = dut._log
-        names = dict.fromkeys(CONTROL_OUTPUTS + RESET_ZERO_OUTPUTS + PAYLOAD_OUTPUTS)
-        self.handles = {name: getattr(dut, name) for name in names}
-        self.phase = "before reset"
-        self.expect_zero = ()
-        self.samples = {}
-        self.unknown = {}
-        self.value_errors = []
-        self.first_high = {}
-
-    def start(self) -> None:
-        cocotb.start_soon(self._run())
-
-    def set_phase(self, phase: str, expect_zero=()) -> None:
-        self.phase = phase
-        self.expect_zero = expect_zero
-
-    async def _run(self) -> None:
-        cycle = 0
-        while True:
-            await FallingEdge(self.dut.clk)
-            await ReadOnly()
-            phase = self.phase
-            self.samples[phase] = self.samples.get(phase, 0) + 1
-            for name, handle in self.handles.items():
-                value = handle.value
-                if not value.is_resolvable:
-                    key = (phase, name)
-                    if name in CONTROL_OUTPUTS and not self.unknown.get(key) and phase != "before reset":
-                        self.log.info(f"gl: {phase}: {name} is {value} at cycle {cycle}")
-                    self.unknown[key] = self.unknown.get(key, 0) + 1
-                    continue
-                number = int(value)
-                if name in self.expect_zero and number != 0:
-                    self.value_errors.append(f"{phase}, cycle {cycle}: {name} is {number:#x}, expected 0")
-                if number and (phase, name) not in self.first_high:
-                    self.first_high[(phase, name)] = self.samples[phase] - 1
-            cycle += 1
-
-    def unknown_names(self, phase: str, names) -> list[str]:
-        return [name for name in names if self.unknown.get((phase, name), 0)]
-
-    def report(self, log, phase: str, names, label: str) -> list[str]:
-        """Log the outputs with unknown samples in one phase and return the problems."""
-        samples = self.samples.get(phase, 0)
-        bad = self.unknown_names(phase, names)
-        if not bad:
-            log.info(f"gl: {phase}: all {len(names)} {label} known in {samples} samples")
-            return []
-        parts = [f"{name} {self.unknown[(phase, name)]}/{samples}" for name in bad]
-        log.info(f"gl: {phase}: {label} unknown in some samples: {', '.join(parts)}")
-        return [f"{name} unknown ({phase})" for name in bad]
 
 
 def idle_inputs(dut) -> None:
@@ -151,7 +92,7 @@ async def reset_from_x(dut):
     log = dut._log
     apb = ApbMaster(dut, seed="gl_pc/apb")
     idle_inputs(dut)
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS, PAYLOAD_OUTPUTS)
     parameters = pe.build_parameters()
 
     # Clock the unknown state with reset high, so the check is seen to start from X
@@ -161,7 +102,7 @@ async def reset_from_x(dut):
     Clock(dut.clk, pe.CLOCK_NS, unit="ns").start(start_high=False)
     watch.start()
     await ClockCycles(dut.clk, X_START_CYCLES)
-    before = watch.unknown_names("before reset", CONTROL_OUTPUTS)
+    before = watch.unknown_names(BEFORE_RESET, CONTROL_OUTPUTS)
     names = ", ".join(before) or "none"
     log.info(f"gl: {len(before)} of {len(CONTROL_OUTPUTS)} control outputs unknown before reset: {names}")
 
@@ -238,17 +179,6 @@ async def release_after_edge(dut, handles) -> None:
         handle.value = Release()
 
 
-async def heartbeat(env: PcEnv, views: int) -> None:
-    """Log the cycle count and the packets out at a fixed interval, because gate-level runs are slow."""
-    start = time.monotonic()
-    while True:
-        await ClockCycles(env.dut.clk, HEARTBEAT_CYCLES)
-        env.log.info(
-            f"gl: cycle {env.cycle}, {env.source.accepted} beats in, {len(env.sink.packets)} of {views} "
-            f"packets out, {time.monotonic() - start:.0f} s"
-        )
-
-
 @cocotb.test()
 async def stream_views(dut):
     """Views of one data class with input gaps and output stalls, every packet word checked against the model."""
@@ -271,11 +201,13 @@ async def stream_views(dut):
     cocotb.start_soon(release_after_edge(dut, flops))
     await env.start()
     log.info(f"gl: {len(flops)} flops without reset started from random values")
-    watch = OutputWatch(dut)
+    watch = OutputWatch(dut, CONTROL_OUTPUTS, PAYLOAD_OUTPUTS)
     watch.set_phase("stream test")
     watch.start()
     views = len(STREAM_VIEW_SAMPLES)
-    cocotb.start_soon(heartbeat(env, views))
+    cocotb.start_soon(
+        heartbeat(env, lambda: f"{env.source.accepted} beats in, {len(env.sink.packets)} of {views} packets out")
+    )
     problems = []
 
     # Check the identity and the build
