@@ -93,11 +93,11 @@ Target           What was run
                  met at WC with +593 ps (SE) and +419 ps (DE) before placement. Hold at
                  BC before clock tree and hold repair is -4.3 ps on about 50 endpoints
                  in each build. Not run again with the current constraints.
-``make synth``   The compressor (``make synth BUILDS=pc``), with the constraints in force
-(compressor)     before the port minimum delays and the clock uncertainty were added:
-                 setup met at WC with +848 ps before placement, 42,422 standard cells
-                 and 6 register-file macros. Hold at BC before the clock tree is
-                 -0.1 ps on one endpoint. Not run again with the current constraints.
+``make synth``   The compressor (``make synth BUILDS=pc``) with the current constraints:
+(compressor)     setup met at WC with +873.1 ps before placement, 42,480 standard cells
+                 (7,083 sequential) and 6 register-file macros. Hold at BC is -211.5 ps
+                 on 179 endpoints with the ideal clock, mostly outputs against the
+                 -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
                  top level is laid out with the units as macros. In SE,
                  ``vhc_table_mgr`` passes and ``vhc_egress`` misses hold at BC by
