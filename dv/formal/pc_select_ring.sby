@@ -1,11 +1,10 @@
 [options]
 mode bmc
-# Bounded at 18 cycles from reset: views with any gaps, short blocks closed by their trailers,
-# their options, reads and output order. A full block closes at cycle 17 at the earliest, so
-# its option and reads lie beyond this depth. The Rice sums and the choice are cut loose, so
-# options are free values. No unbounded proof is given: the option queue bound rests on
-# counting the blocks that the ring can hold, and k-induction did not close on it.
-depth 18
+# Base case of the sample ring proof, whose induction step is pc_select_ring_step. Every
+# property and invariant of the harness holds in the first 4 cycles from reset, for views with
+# any gaps and a reset at any time. The Rice sums and the choice are cut loose, so options are
+# free values.
+depth 4
 
 [engines]
 smtbmc yices
