@@ -18,6 +18,7 @@ bind vhc_pc_select_ring vhc_pc_select_ring_proof_chk #(
     .select_code_item      (select_code_item),
     .ring_write_ptr        (ring_write_ptr),
     .ring_read_ptr         (ring_read_ptr),
+    .ring_sample_flags     (ring_sample_flags),
     .ring_count            (ring_count),
     .ring_read             (ring_read),
     .sample_read           (sample_read),

@@ -23,6 +23,7 @@ module vhc_pc_select_ring_proof_chk
     input pc_sel_item_t                        select_code_item,
     input logic           [   RING_ADDR_W-1:0] ring_write_ptr,
     input logic           [   RING_ADDR_W-1:0] ring_read_ptr,
+    input logic           [2**RING_ADDR_W-1:0] ring_sample_flags,
     input logic           [  RING_COUNT_W-1:0] ring_count,
     input logic                                ring_read,
     input logic                                sample_read,
@@ -37,10 +38,18 @@ module vhc_pc_select_ring_proof_chk
   localparam int unsigned FLIGHT_DEPTH = 2;
   localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned TOTAL_W = 32;
+  localparam int unsigned AGE_W = 3;
+  localparam int unsigned FLIGHT_INDEX_W = $clog2(FLIGHT_DEPTH);
+  localparam int unsigned WEIGHT_W = 8;
 
   // A blocked sample waits for at most 16 samples of its block, or 15 and the trailer, and the
-  // four items written while its option is chosen
-  localparam int unsigned RING_BOUND = PC_BLOCK_LEN + 4 + 1;
+  // three items written before its option is pushed. The ring takes one more item in the cycle
+  // of the push, and from then on reads its head in every cycle.
+  localparam int unsigned CLOSE_LATENCY = 4;
+  localparam int unsigned RING_BOUND = PC_BLOCK_LEN + CLOSE_LATENCY;
+
+  // Every block in the queue or still being chosen has items in the ring
+  localparam int unsigned OPEN_BLOCKS_MAX = PC_OPTION_QUEUE_DEPTH - 1;
 
   typedef struct packed {
     logic [PC_OPTION_W-1:0]    option;
@@ -87,12 +96,16 @@ module vhc_pc_select_ring_proof_chk
   logic      [         TAG_W-1:0] pushed;
   logic      [         TAG_W-1:0] popped;
   logic      [         TAG_W-1:0] write_tag;
+  pc_kind_e                       entry_kind        [2**RING_ADDR_W];
   logic      [         TAG_W-1:0] entry_tag         [2**RING_ADDR_W];
   logic      [PC_BLOCK_POS_W-1:0] entry_pos         [2**RING_ADDR_W];
   logic      [PC_BLOCK_LEN_W-1:0] block_length      [      2**TAG_W];
   option_t                        block_option      [      2**TAG_W];
   logic      [        SPAN_W-1:0] flight_span       [  FLIGHT_DEPTH];
   logic      [PC_BLOCK_LEN_W-1:0] flight_length     [  FLIGHT_DEPTH];
+  logic      [         AGE_W-1:0] flight_age        [  FLIGHT_DEPTH];
+  logic      [PC_BLOCK_LEN_W-1:0] closed_length     [      2**TAG_W];
+  logic      [      WEIGHT_W-1:0] tail_weight;
   logic      [               1:0] flight_count;
   logic      [        SPAN_W-1:0] unknown_span;
   option_t                        push_option;
@@ -149,8 +162,9 @@ module vhc_pc_select_ring_proof_chk
 
   always_ff @(posedge clk) begin
     if (predict_select_valid) begin
-      entry_tag[ring_write_ptr] <= write_tag;
-      entry_pos[ring_write_ptr] <= sample_in ? block_fill : '0;
+      entry_kind[ring_write_ptr] <= predict_select_item.kind;
+      entry_tag[ring_write_ptr]  <= write_tag;
+      entry_pos[ring_write_ptr]  <= sample_in ? block_fill : '0;
     end
   end
 
@@ -183,6 +197,30 @@ module vhc_pc_select_ring_proof_chk
   end
 
   assign unknown_span = (flight_count != '0) ? flight_span[0] : SPAN_W'(block_fill);
+
+  // Age the blocks waiting for their options in cycles since their close, and keep each
+  // block's length from its close
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < FLIGHT_DEPTH; index++) begin
+      flight_age[index] <= flight_age[index] + 1'b1;
+    end
+    if (cost_ring_option_valid) begin
+      flight_age[0] <= flight_age[1] + 1'b1;
+    end
+    if (close_now) begin
+      if (flight_count - 2'(cost_ring_option_valid) == 2'd0) begin
+        flight_age[0] <= AGE_W'(1);
+      end else begin
+        flight_age[1] <= AGE_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_now) begin
+      closed_length[open_id] <= close_length;
+    end
+  end
 
   // Record each block's option, and count blocks pushed and read out
   assign push_option = '{
@@ -349,5 +387,141 @@ module vhc_pc_select_ring_proof_chk
       select_code_valid && read_out.tracked |-> select_code_item.kind == tracked_kind
       && select_code_item.word == tracked_word && select_code_item.side_same == tracked_side_same
       && select_code_item.row_len == tracked_row_len && select_code_item.close == tracked_close);
+
+  // Weigh an entry by its kind and place in its block
+  function automatic logic [WEIGHT_W-1:0] entry_weight(pc_kind_e kind,
+                                                       logic [PC_BLOCK_POS_W-1:0] pos);
+    if (kind == PC_KIND_TRAILER) begin
+      return WEIGHT_W'(0);
+    end else if (kind == PC_KIND_HEADER) begin
+      return WEIGHT_W'(1);
+    end else if (pos < PC_BLOCK_POS_W'(2)) begin
+      return WEIGHT_W'(2) + WEIGHT_W'(pos);
+    end
+    return WEIGHT_W'(4);
+  endfunction
+
+  always_comb begin
+    if (!view_open) begin
+      tail_weight = entry_weight(PC_KIND_TRAILER, '0);
+    end else if (block_fill == '0) begin
+      tail_weight = entry_weight(PC_KIND_HEADER, '0);
+    end else begin
+      tail_weight = entry_weight(PC_KIND_SAMPLE, block_fill - 1'b1);
+    end
+  end
+
+  // The queue holds no more blocks than the ring holds entries for
+  open_blocks_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      open_id - popped <= TAG_W'(OPEN_BLOCKS_MAX));
+
+  // An empty ring has no open block and nothing half read
+  empty_ring_settled :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ring_count == '0 |-> block_fill == '0 && popped == open_id && read_fill == '0);
+
+  // A head past the first sample of its block has its option queued
+  head_inside_block_queued :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ring_count != '0 && ring_head_sample && head_pos != '0 |-> queue_count != '0);
+
+  head_other_between_blocks :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ring_count != '0 && !ring_head_sample |-> read_fill == '0);
+
+  // Every entry in the ring, and each with the one after it
+  for (genvar slot = 0; slot < 2 ** RING_ADDR_W; slot++) begin : g_slot
+    localparam logic [RING_ADDR_W-1:0] NEXT = RING_ADDR_W'(slot + 1);
+
+    logic [   RING_ADDR_W-1:0] offset;
+    logic [  RING_COUNT_W-1:0] behind_tail;
+    logic                      used;
+    logic                      last;
+    logic                      next_used;
+    logic [         TAG_W-1:0] closed_ago;
+    logic                      sample;
+    logic [      WEIGHT_W-1:0] weight;
+    logic                      block_end;
+    logic [  PC_BLOCK_LEN_W:0] block_rest;
+    logic [FLIGHT_INDEX_W-1:0] flight_index;
+    logic [PC_BLOCK_LEN_W-1:0] length;
+
+    assign offset = RING_ADDR_W'(slot) - ring_read_ptr;
+    assign used = RING_COUNT_W'(offset) < ring_count;
+    assign last = RING_COUNT_W'(offset) + 1'b1 == ring_count;
+    assign next_used = used && !last;
+    assign behind_tail = ring_count - RING_COUNT_W'(offset);
+    assign closed_ago = open_id - entry_tag[slot];
+    assign sample = entry_kind[slot] == PC_KIND_SAMPLE;
+    assign weight = entry_weight(entry_kind[slot], entry_pos[slot]);
+    assign length = closed_length[entry_tag[slot]];
+    assign flight_index = FLIGHT_INDEX_W'(TAG_W'(flight_count) - closed_ago);
+    assign block_end = !next_used || entry_kind[NEXT] != PC_KIND_SAMPLE
+        || entry_tag[NEXT] != entry_tag[slot];
+    assign block_rest = (PC_BLOCK_LEN_W + 1)'(length) - (PC_BLOCK_LEN_W + 1)'(entry_pos[slot])
+        + (PC_BLOCK_LEN_W + 1)'(length != PC_BLOCK_LEN_W'(PC_BLOCK_LEN));
+
+    slot_sample_flag :
+    assert property (@(posedge clk) disable iff (checks_off)
+        used |-> ring_sample_flags[slot] == sample);
+
+    // Count three entries for every block closed from here to the tail, less the weights of
+    // this entry and the tail. At the head this bounds the blocks in the option queue.
+    slot_weight :
+    assert property (@(posedge clk) disable iff (checks_off)
+        used |-> WEIGHT_W'(3) * WEIGHT_W'(closed_ago) + tail_weight + WEIGHT_W'(offset) + 1'b1
+        <= WEIGHT_W'(ring_count) + weight);
+
+    // Samples of the open block run to the tail
+    slot_open_block :
+    assert property (@(posedge clk) disable iff (checks_off)
+        used && sample && closed_ago == '0
+        |-> behind_tail == RING_COUNT_W'(block_fill) - RING_COUNT_W'(entry_pos[slot]));
+
+    // Samples of a closed block end at its length
+    slot_closed_block :
+    assert property (@(posedge clk) disable iff (checks_off)
+        used && sample && closed_ago != '0 |-> PC_BLOCK_LEN_W'(entry_pos[slot]) < length
+        && block_end == (PC_BLOCK_LEN_W'(entry_pos[slot]) + 1'b1 == length));
+
+    // Samples of a block waiting for its option have at most its age in entries behind them
+    slot_in_flight :
+    assert property (@(posedge clk) disable iff (checks_off)
+        used && sample && closed_ago != '0 && closed_ago <= TAG_W'(flight_count)
+        |-> behind_tail + 1'b1 <= RING_COUNT_W'(block_rest)
+        + RING_COUNT_W'(flight_age[flight_index]));
+
+    // Tail follows the open view and block
+    slot_tail_sample :
+    assert property (@(posedge clk) disable iff (checks_off)
+        last && sample |-> view_open && ((entry_pos[slot] == PC_BLOCK_POS_W'(PC_BLOCK_LEN - 1))
+        ? (open_id == entry_tag[slot] + 1'b1 && block_fill == '0)
+        : (open_id == entry_tag[slot] && block_fill == entry_pos[slot] + 1'b1)));
+
+    slot_tail_other :
+    assert property (@(posedge clk) disable iff (checks_off)
+        last && !sample |-> view_open == (entry_kind[slot] == PC_KIND_HEADER)
+        && open_id == entry_tag[slot] && block_fill == '0 && entry_pos[slot] == '0);
+
+    // Kinds, blocks and places follow view order
+    slot_order_header :
+    assert property (@(posedge clk) disable iff (checks_off)
+        next_used && entry_kind[NEXT] == PC_KIND_HEADER
+        |-> entry_kind[slot] == PC_KIND_TRAILER && entry_tag[NEXT] == entry_tag[slot]);
+
+    slot_order_trailer :
+    assert property (@(posedge clk) disable iff (checks_off)
+        next_used && entry_kind[NEXT] == PC_KIND_TRAILER
+        |-> entry_kind[slot] != PC_KIND_TRAILER
+        && entry_tag[NEXT] == entry_tag[slot] + TAG_W'(sample));
+
+    slot_order_sample :
+    assert property (@(posedge clk) disable iff (checks_off)
+        next_used && entry_kind[NEXT] == PC_KIND_SAMPLE |-> entry_kind[slot] != PC_KIND_TRAILER
+        && entry_pos[NEXT] == (sample ? entry_pos[slot] + 1'b1 : '0)
+        && entry_tag[NEXT] == entry_tag[slot]
+        + TAG_W'(sample && entry_pos[slot] == PC_BLOCK_POS_W'(PC_BLOCK_LEN - 1)));
+  end
 
 endmodule
