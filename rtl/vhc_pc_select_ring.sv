@@ -182,8 +182,8 @@ module vhc_pc_select_ring
   end
 
   // Queue options in block order
-  // Every queued block has its last sample in the ring, three or more entries after that of the
-  // block before, so the 20 entries hold no more than seven queued options.
+  // The sample-ring proof shows at most seven blocks open in the 20 entries, so the queue of
+  // eight never fills.
   assign queue_push = cost_ring_option_valid;
   assign queue_pop  = block_last_read;
 

@@ -21,6 +21,7 @@ PROOF_DIR = REPO_DIR / "dv" / "formal"
 WORK_DIR = REPO_DIR / "build" / "formal"
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc"]
 DEFAULT_TIMEOUT = 900
+STEP_SUFFIX = "_step"
 SECTION = re.compile(r"^\s*\[(?P<name>[^\]]+)\]\s*$")
 
 
@@ -39,11 +40,17 @@ def read_options(sby_file: Path) -> dict[str, str]:
     return options
 
 
-def describe(options: dict[str, str]) -> tuple[str, str]:
+def describe(name: str, options: dict[str, str]) -> tuple[str, str]:
     """Return the mode and the depth column of one proof."""
     mode = options.get("mode", "bmc")
     if mode == "prove":
         return mode, "unbounded"
+
+    # A proof NAME_step.sby is the induction step of NAME.sby, which is then its base case
+    if name.endswith(STEP_SUFFIX) and (PROOF_DIR / f"{name[: -len(STEP_SUFFIX)]}.sby").is_file():
+        return "step", "induction"
+    if (PROOF_DIR / f"{name}{STEP_SUFFIX}.sby").is_file():
+        return "base", f"depth {options.get('depth', '20')}"
     return mode, f"depth {options.get('depth', '20')}"
 
 
@@ -67,7 +74,7 @@ def run_proof(sby_file: Path, timeout: float) -> dict[str, object]:
     """Run one proof in its own work folder and return its result."""
     name = sby_file.stem
     work = WORK_DIR / name
-    mode, depth = describe(read_options(sby_file))
+    mode, depth = describe(name, read_options(sby_file))
     if work.exists():
         shutil.rmtree(work)
     WORK_DIR.mkdir(parents=True, exist_ok=True)
@@ -150,8 +157,14 @@ def main() -> int:
             if result["status"] != "PASS":
                 print(f"    log: {result['log']}", flush=True)
 
-    # Summarize
+    # Summarize, naming the proofs that base and step make unbounded
     failed = [result["name"] for result in results if result["status"] != "PASS"]
+    passed = {result["name"] for result in results if result["status"] == "PASS"}
+    for result in sorted(results, key=lambda item: item["name"]):
+        if result["mode"] == "step":
+            base = result["name"][: -len(STEP_SUFFIX)]
+            verdict = "unbounded by induction" if {base, result["name"]} <= passed else "not proved"
+            print(f"formal: {base}: {verdict} (base case {base}, step {result['name']})", flush=True)
     print(f"formal: {len(results) - len(failed)} of {len(results)} proofs passed", flush=True)
     if failed:
         print(f"formal: not passed: {' '.join(sorted(failed))}", flush=True)

@@ -27,6 +27,10 @@ SELECT = SimConfig(
         "vhc_pc_bind_common.sv",
         "vhc_pc_select_chk.sv",
         "vhc_pc_bind_select.sv",
+        "vhc_pc_select_choice_proof_chk.sv",
+        "vhc_pc_bind_select_choice_proof.sv",
+        "vhc_pc_select_ring_proof_chk.sv",
+        "vhc_pc_bind_select_ring_proof.sv",
     ),
 )
 
