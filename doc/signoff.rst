@@ -38,8 +38,10 @@ lists and documents: 36 minutes of tests, 28 of mutant runs and 4 of proofs.
 Proofs
 ------
 
-Every proof but ``pc_select_ring`` runs in ``mode prove`` (k-induction) and is
-unbounded. Each property is also a concurrent assertion in a bound checker, so it runs in
+Every proof runs in ``mode prove`` (k-induction) and is unbounded, except
+``pc_select_ring``, whose induction step is the separate proof ``pc_select_ring_step``
+(a one-cycle step from any state that meets the harness's invariants, decided by ABC),
+and the two together are unbounded. Each property is also a concurrent assertion in a bound checker, so it runs in
 every simulation.
 
 ======================  ========================================================================
@@ -76,10 +78,12 @@ Proof                   Property
                         header and final words. The CRC value is not part of the proof.
 ``pc_select_choice``    The chosen option is the cheapest over all 25 for any costs, with the
                         lowest code on a tie, ZERO and FORCE_RAW first.
-``pc_select_ring``      Bounded (bmc, 18 cycles from reset): the sample ring holds at most 21
-                        entries, the option queue never overflows, and samples leave in order
-                        only after their block's option is known. Full blocks close at cycle
-                        17 at the earliest, so only short blocks are reached.
+``pc_select_ring``      The sample ring holds at most 20 entries and never reads and writes
+                        one entry in a cycle, at most seven blocks are open so the option
+                        queue never overflows, every option carries its block's length, and a
+                        sample leaves only after its block's option, in order and intact. The
+                        base case is 4 cycles from reset and ``pc_select_ring_step`` the
+                        induction step. The Rice sums and the choice are free values.
 ======================  ========================================================================
 
 Implementation checks

@@ -264,7 +264,7 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Block bound | no block over 534 bits | worst full block 534 bits, short block 510, sample 64 bits (model, constructed cases); worst-case data 33.35 bits a sample (white noise, random side fields) | `make test` (`dv/model/test_pc_model_selfcheck.py`, `test_pc_stream.py`) |
 | Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 64 cover points hit (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
-| Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 4 proofs. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Bounded at 18 cycles: the sample ring's bound, option queue and entry order (see known issues) | `make formal` |
+| Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
 | Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not run | `make pnr` |
 | Gate level | reset from X and one stream test on the routed netlist | not run | `make gl` |
@@ -294,18 +294,25 @@ to `pc_stream_results.json` in its run folder.
   simulated, so its release line stays at release candidate. At about 42,000 standard
   cells it is near the size that routes in reasonable time here, and the layout runs of
   the calibration engine held the machine.
-- The sample-ring proof is bounded at 18 cycles from reset, which reaches short blocks
-  only, because a full block closes at cycle 17 at the earliest. The unbounded attempt
-  (per-entry invariants) did not finish in 30 minutes. The full-block case, the ring bound
-  of 21 entries and the option queue rest on the concurrent twin of that proof, which runs
-  in every simulation. By counting, 21 ring entries hold at most 7 closed blocks against
-  the queue's 8 entries.
+- The sample-ring proof's induction step is a one-cycle bounded check from a free state
+  on ABC, because the flow's k-induction (smtbmc) did not decide it in 15 minutes. The
+  Rice sums and the choice are free values in it, and the choice itself has its own proof.
+- The sample ring has 64 entries against a proved bound of 20, and the output banks keep
+  the first and last flags of each word in a second 64-bit macro lane. A 32-entry ring
+  and flags in flops would save roughly 8% and 6% of the block's area. Neither was done,
+  so that the laid-out RTL stays the tested one.
 - The output FIFO stays within its two write ports and one skid word only because a
   header always separates two trailers, which the frame unit guarantees. The egress
   checker asserts the packer's word patterns and this order.
-- One branch of the output FIFO (banks full while the packer writes) cannot be reached
-  under the reservation rule, and it is the only line and branch of the compressor that
-  `make coverage` reports as not hit.
+- One branch of the output FIFO (banks full while the packer writes) cannot be reached,
+  because at most 88 words are held against 128 bank entries. It is the only line and
+  branch of the compressor that `make coverage` reports as not hit, and its two covers
+  are listed as unreachable in the coverage report.
+- Synthesis maps every flop without reset to `DFFHQx4`, the only flop cell with a true Q
+  output, ahead of `DFFHQNx1` and an inverter, and the resizer cannot change one into the
+  other. Adding `DFFHQx4` to the flow's don't-use list gave 6.7% less standard-cell area
+  and +45 ps of setup slack in `make synth BUILDS=pc` on a copy, at the cost of more hold
+  repair. It is not adopted, because the layouts in this release were run without it.
 - Rice 23 is never the chosen option, because Rice 22 or RAW always costs no more (the
   specification shows why). Decoders accept it, and the option coverage leaves it out.
 - The register block repeats the calibration engine's APB logic instead of sharing a
