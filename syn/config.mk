@@ -80,8 +80,9 @@ endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 
-# Repair hold to 30 ps above zero. The flow's last hold repair follows global routing
-# and works on estimated wires; the extracted wires after detailed routing cost
-# vhc_egress 23.5 ps of hold slack at BC on its outputs, which left a repair to zero
-# slack negative in the final layout.
-export HOLD_SLACK_MARGIN ?= 30
+# Repair hold to 60 ps above zero. The flow's last hold repair follows global routing,
+# where the estimated clock tree is slower than the extracted one, and only the output
+# ports lose by that, because their capturing clock is outside. After detailed routing
+# the outputs of vhc_egress lost 23.5 ps of hold slack at BC, and s_axis_tready of the
+# compressor 51 ps.
+export HOLD_SLACK_MARGIN ?= 60
