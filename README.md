@@ -82,7 +82,7 @@ make lint test elab coverage mutants formal
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
 | `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor. Not part of CI. |
-| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
+| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
 On a clean clone `bash .ci/run` passed in 43 minutes on 4 of the 8 cores of the
@@ -119,7 +119,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr` (SE, 16 converters). `vhc_egress` misses hold at BC by 23.5 ps, two units stopped before detailed routing finished, and the other units, both top levels and DE were not run (table below and known issues) | `make pnr` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr`, `vhc_egress`, `vhc_badchan` and `vhc_ctrl` (SE, 16 converters). The other four units have not finished, and both top levels and DE were not run (table below and known issues) | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gave the figures below, with the constraints in force
@@ -135,36 +135,42 @@ tree is built.
 
 `make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py`
 from the final layout and timed on extracted parasitics, except where the row says
-otherwise. DE was not run.
+otherwise. The hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, which
+is 60 ps in `syn/config.mk` now. DE was not run.
 
-| Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Result | Measured by |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `vhc_table_mgr` | 18,691 (2,747) | 2,315 (12.4%) | 8 | 54,461 um^2 | 0 | 0 of 19,894 | +394.4 / +890.7 ps | +57.1 / +11.5 ps | pass | `make pnr` |
-| `vhc_egress` | 2,665 (363) | 322 (12.1%) | 4 | 4,219 um^2 | 0 | 0 of 2,825 | +1,008.5 / +1,310.1 ps | +72.4 / -23.5 ps | fails hold at BC | `make pnr` |
-| `vhc_capture` | 37,777 after synthesis | 1,273 added after clock tree synthesis | | | | | +253.9 ps setup after global routing (flow report) | | stopped in detailed routing | `make pnr` |
-| `vhc_correct` | 19,002 after synthesis | 626 added after clock tree synthesis | | | | | +521.3 ps setup after clock tree synthesis (flow report) | | stopped in global routing | `make pnr` |
-| `vhc_ingest`, `vhc_tracker`, `vhc_ctrl`, `vhc_badchan` | | | | | | | | | not run | `make pnr` |
-| `vhc_se` (top level) | | | | | | | | | not run | `make pnr` |
+| Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Hold margin | Result | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `vhc_table_mgr` | 18,691 (2,747) | 2,315 (12.4%) | 8 | 54,461 um^2 | 0 | 0 of 19,894 | +394.4 / +890.7 ps | +57.1 / +11.5 ps | 0 ps | pass | `make pnr` |
+| `vhc_egress` | 2,811 (363) | 466 (16.6%) | 4 | 4,219 um^2 | 0 | 0 of 2,971 | +936.0 / +1,274.9 ps | +83.1 / +12.6 ps | 30 ps | pass | `make pnr` |
+| `vhc_badchan` | 19,096 (3,521) | 392 (2.1%) | 1 | 8,741 um^2 | 0 | 0 of 19,037 | +736.4 / +1,206.7 ps | +59.5 / +4.5 ps | 30 ps | pass | `make pnr` |
+| `vhc_ctrl` | 15,732 (1,607) | 3,710 (23.6%) | 0 | 4,269 um^2 | 0 | 0 of 15,801 | +745.1 / +1,185.7 ps | +76.8 / +2.4 ps | 30 ps | pass | `make pnr` |
+| `vhc_capture` | 37,777 after synthesis | 1,273 added after clock tree synthesis | | | | | +253.9 ps setup after global routing (flow report) | | 0 ps | stopped in detailed routing | `make pnr` |
+| `vhc_correct` | 19,002 after synthesis | 626 added after clock tree synthesis | | | | | +521.3 ps setup after clock tree synthesis (flow report) | | 0 ps | stopped in global routing | `make pnr` |
+| `vhc_ingest`, `vhc_tracker` | | | | | | | | | | not finished | `make pnr` |
+| `vhc_se` (top level) | | | | | | | | | | not run | `make pnr` |
+
+`vhc_ctrl` needs the most hold buffers for its size, because its clock tree is shallow
+(108 to 133 ps at BC) and every APB input must be delayed to the 272 ps input minimum
+delay.
 
 ## Known issues
 
 - Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
-  top level with the units as macros, but in the one SE attempt made for this release
-  only some units got through the flow (table below). The SE top level and every DE
+  top level with the units as macros. Over two attempts, `vhc_table_mgr`, `vhc_egress`,
+  `vhc_badchan` and `vhc_ctrl` pass (table above). `vhc_capture` and `vhc_correct` were
+  stopped before routing finished in the first attempt, to stay in the memory budget,
+  and `vhc_ingest` and `vhc_tracker` have not finished. The SE top level and every DE
   design were not laid out, so no path between units has been timed after layout, and
-  `make gl` has not run on routed netlists. The runs were slowed by detailed routing of
-  the units with fakeram macros, which took about 13 GB for `vhc_table_mgr` alone, so
-  only one such run fitted in the memory budget at a time.
-  In SE, `vhc_table_mgr` passes. `vhc_egress` routes cleanly and meets setup, but
-  misses hold at BC on its outputs (worst -23.5 ps, total -400.2 ps): its own clock
-  tree is only 90 to 114 ps deep at BC, so each output must be delayed to the 240 ps
-  insertion delay that the output minimum delay assumes, and the hold repair done on
-  estimated parasitics came out short after routing. A hold margin in the flow's own
-  `HOLD_SLACK_MARGIN` is the likely fix, but it was not tried. `vhc_capture` was
-  stopped in detailed routing and `vhc_correct` in global routing to stay in the memory
-  budget while `vhc_table_mgr` routed. `vhc_ingest`, `vhc_tracker`, `vhc_ctrl` and
-  `vhc_badchan` were not run. Each can continue where it stopped with
+  `make gl` has not run on routed netlists of the engine. The runs are slowed by
+  detailed routing of the units with fakeram macros, which took about 13 GB for
+  `vhc_table_mgr` alone, so at most one such run fits in the memory budget beside
+  another layout. Each unit can continue where it stopped with
   `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
+- The flow's last hold repair works on the clock tree as estimated after global
+  routing, which is slower than the extracted one, so output ports lose hold slack after
+  detailed routing: 23.5 ps on `vhc_egress` and 51 ps on the compressor. The hold margin
+  is therefore 60 ps. `vhc_table_mgr` was laid out with no margin and `vhc_egress`,
+  `vhc_badchan` and `vhc_ctrl` with 30 ps, and they pass as they are.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
   utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
   50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
@@ -210,8 +216,8 @@ block is usable alone: it has its own file list (`rtl/vhc_pc.f`, checkers in
 `rtl/chk_pc.f`), specification, registers and tests, and shares only the RAM wrapper,
 the CRC step and the reset synchronizer with the engine.
 
-Version 1.0 release candidate. It is not released as 1.0 because it has not been laid
-out and its gate-level netlist has not been simulated (see its known issues). Every
+Version 1.0 release candidate. It is not released as 1.0 because its layout misses
+hold at the fast corner on some outputs (see its known issues). Every
 feature below is built and tested, and no data corruption or hang is known.
 
 ```
@@ -266,8 +272,8 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
-| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not run | `make pnr` |
-| Gate level | reset from X and one stream test on the routed netlist | not run | `make gl` |
+| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met. Laid out whole: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports) with a 30 ps hold margin. A second run with the 60 ps margin has not finished | `make pnr BUILDS=pc` |
+| Gate level | reset from X and one stream test on the routed netlist | passed on the routed netlist of that layout: all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
 
 Compression, as packet bits over input bits (headers and trailers included), for one
 view per class with `ROW_LEN` 128. There is no ratio target, and no data class is tuned
@@ -290,10 +296,16 @@ to `pc_stream_results.json` in its run folder.
 
 ### Known issues
 
-- The compressor has not been laid out and its gate-level netlist has not been
-  simulated, so its release line stays at release candidate. At about 42,000 standard
-  cells it is near the size that routes in reasonable time here, and the layout runs of
-  the calibration engine held the machine.
+- The layout misses hold at BC by 18.8 ps (total -164.4 ps) on 14 output ports
+  (`s_axis_tready`, `m_axis_tvalid` and `prdata` bits), so the release line stays at
+  release candidate. Global routing left `s_axis_tready` at +32.3 ps, and the extracted
+  clock tree, faster than the estimated one, took 51 ps of that. The hold margin is now
+  60 ps; the run with it had not finished when this release was cut. A layout takes
+  about two hours here, over an hour of it in detailed routing.
+- The gate-level stream test starts the 6,221 flops without reset from random values,
+  because the netlist's block-cost accumulators hold their value through logic that
+  Icarus resolves to X from an X start, although every 0 or 1 start gives the same
+  result. The reset check starts every flop at X.
 - The sample-ring proof's induction step is a one-cycle bounded check from a free state
   on ABC, because the flow's k-induction (smtbmc) did not decide it in 15 minutes. The
   Rice sums and the choice are free values in it, and the choice itself has its own proof.
