@@ -104,15 +104,25 @@ Target           What was run
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
                  top level is laid out with the units as macros. In SE,
-                 ``vhc_table_mgr`` passes and ``vhc_egress`` misses hold at BC by
-                 23.5 ps (table below). ``vhc_capture`` and ``vhc_correct`` were
-                 stopped before routing finished, and the other units, the SE top
-                 level and all of DE were not run.
-``make gl``      Not run on the hardened layout, because the top level's routed
-                 netlist does not exist yet. Its last run, on netlists synthesized at
-                 16 converters before the units were hardened, passed for SE and DE:
-                 all 15 control outputs known from the first edge in reset when
-                 started from X, and two streamed views identical to the model.
+                 ``vhc_table_mgr``, ``vhc_egress``, ``vhc_badchan`` and ``vhc_ctrl``
+                 pass (table below). ``vhc_capture`` and ``vhc_correct`` were
+                 stopped before routing finished, ``vhc_ingest`` and ``vhc_tracker``
+                 have not finished, and the SE top level and all of DE were not run.
+``make pnr``     Not met. Laid out whole, the compressor routes every net with no DRC
+(compressor)     violation and meets setup, but misses hold at BC by 18.8 ps on 14
+                 output ports with a 30 ps hold margin. The run with the 60 ps margin
+                 has not finished.
+``make gl``      Not run on the engine's hardened layout, because the top level's
+                 routed netlist does not exist yet. Its last run, on netlists
+                 synthesized at 16 converters before the units were hardened, passed
+                 for SE and DE: all 15 control outputs known from the first edge in
+                 reset when started from X, and two streamed views identical to the
+                 model.
+``make gl``      ``make gl BUILDS=pc`` on the compressor's routed netlist passed: all 7
+(compressor)     control outputs known and 0 from the first edge in reset from X, and
+                 two views with input gaps and output stalls, 137 words identical to
+                 the model's encoder. The flops without reset start from random values
+                 in the stream test (README, known issues).
 ===============  ==========================================================================
 
 Layout constraints
@@ -149,23 +159,29 @@ Layout results
 ``make pnr`` of SE at 16 converters gave the figures below, read by
 ``syn/pnr_report.py`` from the final layout and timed on extracted parasitics, unless
 the row says otherwise. Hold buffers are the cells that hold repair inserted, with their
-share of the unit's cells. DE was not run.
+share of the unit's cells. The margin is the flow's ``HOLD_SLACK_MARGIN`` of the run,
+60 ps in the configuration now. DE was not run.
 
-=================  ==================  =============  ======  ===========  ===================  =================  ===========================
-Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Result
-=================  ==================  =============  ======  ===========  ===================  =================  ===========================
-``vhc_table_mgr``  18,691 (2,747)      2,315 (12.4%)  8       54,461 um^2  +394.4 / +890.7      +57.1 / +11.5      pass, no DRC, 0 unrouted
-``vhc_egress``     2,665 (363)         322 (12.1%)    4       4,219 um^2   +1,008.5 / +1,310.1  +72.4 / -23.5      fails hold at BC
-``vhc_capture``    37,777 (synthesis)  1,273 at CTS                        +253.9 after global                     stopped in detailed routing
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Margin  Result
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+``vhc_table_mgr``  18,691 (2,747)      2,315 (12.4%)  8       54,461 um^2  +394.4 / +890.7      +57.1 / +11.5      0 ps    pass, no DRC, 0 unrouted
+``vhc_egress``     2,811 (363)         466 (16.6%)    4       4,219 um^2   +936.0 / +1,274.9    +83.1 / +12.6      30 ps   pass, no DRC, 0 unrouted
+``vhc_badchan``    19,096 (3,521)      392 (2.1%)     1       8,741 um^2   +736.4 / +1,206.7    +59.5 / +4.5       30 ps   pass, no DRC, 0 unrouted
+``vhc_ctrl``       15,732 (1,607)      3,710 (23.6%)  0       4,269 um^2   +745.1 / +1,185.7    +76.8 / +2.4       30 ps   pass, no DRC, 0 unrouted
+``vhc_capture``    37,777 (synthesis)  1,273 at CTS                        +253.9 after global                     0 ps    stopped in detailed routing
                                                                            routing
-``vhc_correct``    19,002 (synthesis)  626 at CTS                          +521.3 after CTS                        stopped in global routing
-other units                                                                                                        not run
-``vhc_se``                                                                                                         not run
-=================  ==================  =============  ======  ===========  ===================  =================  ===========================
+``vhc_correct``    19,002 (synthesis)  626 at CTS                          +521.3 after CTS                        0 ps    stopped in global routing
+other units                                                                                                                not finished
+``vhc_se``                                                                                                                 not run
+``vhc_pc_top``     43,713 (7,083)      1,614 (3.7%)   6       21,500 um^2  +642.9 / +1,286.0    +66.4 / -18.8      30 ps   fails hold at BC, no DRC,
+                                                                                                                           0 unrouted
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
 
 The cell counts leave out tap and fill cells. The hold buffer counts at CTS are those
 that the flow's log reports for that stage, and the setup figures of the unfinished
-units come from the flow's own stage reports.
+units come from the flow's own stage reports. ``vhc_pc_top`` is the compressor, laid out
+whole with ``make pnr BUILDS=pc``.
 
 Not run
 -------
@@ -175,6 +191,5 @@ Not run
 - No sign-off DRC or LVS deck exists for ASAP7 beyond the router's own checks.
 - The SE top level and every DE design were not laid out (see the README's known
   issues), so the paths between units are not timed after layout.
-- The compressor was not laid out, and no gate-level simulation of it was run.
 - ``make mutant-proofs`` also proves the compressor's M059 equivalent. It ran once, on
   the RTL of this release.
