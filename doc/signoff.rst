@@ -14,26 +14,27 @@ Target               What the last run gave                                    S
 ===================  ========================================================  ==========================
 ``make lint``        Verilator ``-Wall`` and slang clean on SE, DE and the     passed
                      compressor
-``make test``        884 tests passed (617 of them the compressor model's      passed
-                     own checks), 2 expected failures (the drift target with
-                     ``TRK_INTERVAL`` 3)
+``make test``        906 tests passed, 2 expected failures (the drift          passed
+                     target with ``TRK_INTERVAL`` 3)
 ``make elab``        no latch, loop, undriven or multiply driven net in SE     passed
                      and DE at 4 and 512 converters, and in the compressor
                      with ``MAX_ROW_LEN`` 256 and 4,095
 ``make coverage``    engine: 100% of 2,219 lines and 982 branches after 13     passed
                      exclusions. Compressor: 99.7% of 757 lines and 347
-                     branches, no exclusion. 103 of 103 cover points hit
+                     branches, no exclusion. 200 of 200 cover points hit,
+                     the compressor's checker covers included, and 2
+                     unreachable covers listed with their reasons
 ``make mutants``     53 mutants run, every one killed by its test; the other   passed
                      7 rows are proved equivalent or waived
-``make formal``      15 proofs: 14 unbounded, the compressor's sample ring     passed
-                     bounded at 18 cycles
+``make formal``      16 proof files, all passed: 14 unbounded by               passed
+                     k-induction, and the compressor's sample ring
+                     unbounded by a base case and a separate induction
+                     step
 ===================  ========================================================  ==========================
 
-On a clean clone, ``bash .ci/run`` passed in 2,583 s on 4 of the 8 cores of the
-development machine (``taskset``), while layout runs kept the other cores busy. The test
-suite took 1,151 s of that and the mutant runs 1,162 s. On 2 cores it passed in about 68
-minutes, on a commit that lacked only the sample-ring proof, the chained test's file
-lists and documents: 36 minutes of tests, 28 of mutant runs and 4 of proofs.
+On a clean clone, ``bash .ci/run`` passed in 3,451 s on 2 of the 8 cores of the
+development machine (``taskset``), while two layout runs kept the machine busy: 1,745 s of
+tests, 1,446 s of mutant runs and about 3 minutes of proofs.
 
 Proofs
 ------

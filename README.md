@@ -85,9 +85,9 @@ make lint test elab coverage mutants formal
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` passed in 43 minutes on 4 of the 8 cores of the
-development machine and in about 68 minutes on 2 cores (`taskset`, on a slightly earlier
-commit), both while layout runs kept the other cores busy.
+On a clean clone `bash .ci/run` passed in 58 minutes (3,451 s) on 2 of the 8 cores of
+the development machine (`taskset`), while two layout runs kept the machine busy: 29
+minutes of tests, 24 of mutant runs and 3 of proofs.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
@@ -268,7 +268,7 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Long output stalls | input ready low, nothing lost | 101 packets through stalls, input ready low for 23,946 cycles, every word accounted for | `make test` (`test_pc_stream.py`) |
 | Latency | final word within 100 cycles of the trailer's handshake, output ready | worst 38, mean 35 cycles over 280 views; worst 78 cycles over 107 views whose trailer was taken just after a stall of 3,000 cycles, with every reservation held | `make test` (`test_pc_stream.py`, latency and latency after a stall) |
 | Block bound | no block over 534 bits | worst full block 534 bits, short block 510, sample 64 bits (model, constructed cases); worst-case data 33.35 bits a sample (white noise, random side fields) | `make test` (`dv/model/test_pc_model_selfcheck.py`, `test_pc_stream.py`) |
-| Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 64 cover points hit (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 161 cover points hit: the 64 of the cover modules (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) and 97 of the unit checkers (each counter and status bit cleared in its event's cycle, the largest residual, every credit held, among others). Two checker covers are unreachable and listed with their reasons | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
