@@ -170,7 +170,10 @@ delay.
   routing, which is slower than the extracted one, so output ports lose hold slack after
   detailed routing: 23.5 ps on `vhc_egress` and 51 ps on the compressor. The hold margin
   is therefore 60 ps. `vhc_table_mgr` was laid out with no margin and `vhc_egress`,
-  `vhc_badchan` and `vhc_ctrl` with 30 ps, and they pass as they are.
+  `vhc_badchan` and `vhc_ctrl` with 30 ps, and they pass as they are. The flow applies
+  the margin to every endpoint, although only output ports need it, so it costs many
+  hold buffers: after clock tree synthesis the compressor got 8,882 with 60 ps against
+  607 with 30 ps, and `vhc_tracker` 5,835.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
   utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
   50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
