@@ -80,9 +80,10 @@ endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 
-# Repair hold to 60 ps above zero. The flow's last hold repair follows global routing,
+# Repair hold to 30 ps above zero. The flow's last hold repair follows global routing,
 # where the estimated clock tree is slower than the extracted one, and only the output
-# ports lose by that, because their capturing clock is outside. After detailed routing
-# the outputs of vhc_egress lost 23.5 ps of hold slack at BC, and s_axis_tready of the
-# compressor 51 ps.
-export HOLD_SLACK_MARGIN ?= 60
+# ports lose by that, because their capturing clock is outside: vhc_egress lost 23.5 ps
+# of hold slack at BC after detailed routing. A margin of 60 ps, which the compressor's
+# outputs would need, stops the clock tree stage of vhc_tracker and of the compressor at
+# the resizer's buffer limit, because the flow applies it to every endpoint.
+export HOLD_SLACK_MARGIN ?= 30
