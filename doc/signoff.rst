@@ -105,14 +105,16 @@ Target           What was run
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
                  top level is laid out with the units as macros. In SE,
-                 ``vhc_table_mgr``, ``vhc_egress``, ``vhc_badchan`` and ``vhc_ctrl``
-                 pass (table below). ``vhc_capture`` and ``vhc_correct`` were
-                 stopped before routing finished, ``vhc_ingest`` and ``vhc_tracker``
-                 have not finished, and the SE top level and all of DE were not run.
-``make pnr``     Not met. Laid out whole, the compressor routes every net with no DRC
-(compressor)     violation and meets setup, but misses hold at BC by 18.8 ps on 14
-                 output ports with a 30 ps hold margin. The run with the 60 ps margin
-                 has not finished.
+                 ``vhc_table_mgr``, ``vhc_egress``, ``vhc_badchan``, ``vhc_ctrl`` and
+                 ``vhc_ingest`` pass (table below). ``vhc_capture`` and
+                 ``vhc_correct`` were stopped before routing finished,
+                 ``vhc_tracker`` stopped at clock tree synthesis with a 60 ps hold
+                 margin, and the SE top level and all of DE were not run.
+``make pnr``     Not met after two attempts. Laid out whole with a 30 ps hold margin,
+(compressor)     the compressor routes every net with no DRC violation and meets
+                 setup, but misses hold at BC by 18.8 ps on 14 output ports. With a
+                 60 ps margin the clock tree stage stopped at the resizer's buffer
+                 limit after 8,882 hold buffers.
 ``make gl``      Not run on the engine's hardened layout, because the top level's
                  routed netlist does not exist yet. Its last run, on netlists
                  synthesized at 16 converters before the units were hardened, passed
@@ -161,7 +163,7 @@ Layout results
 ``syn/pnr_report.py`` from the final layout and timed on extracted parasitics, unless
 the row says otherwise. Hold buffers are the cells that hold repair inserted, with their
 share of the unit's cells. The margin is the flow's ``HOLD_SLACK_MARGIN`` of the run,
-60 ps in the configuration now. DE was not run.
+30 ps in the configuration. DE was not run.
 
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
 Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Margin  Result
@@ -173,7 +175,8 @@ Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup
 ``vhc_capture``    37,777 (synthesis)  1,273 at CTS                        +253.9 after global                     0 ps    stopped in detailed routing
                                                                            routing
 ``vhc_correct``    19,002 (synthesis)  626 at CTS                          +521.3 after CTS                        0 ps    stopped in global routing
-other units                                                                                                                not finished
+``vhc_ingest``     8,825 (971)         3,159 (35.8%)  6       43,274 um^2  +715.0 / +1,162.4    +120.1 / +18.3     60 ps   pass, no DRC, 0 unrouted
+``vhc_tracker``                        5,835 at CTS                                                                60 ps   stopped at CTS, buffer limit
 ``vhc_se``                                                                                                                 not run
 ``vhc_pc_top``     43,713 (7,083)      1,614 (3.7%)   6       21,500 um^2  +642.9 / +1,286.0    +66.4 / -18.8      30 ps   fails hold at BC, no DRC,
                                                                                                                            0 unrouted

@@ -119,7 +119,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr`, `vhc_egress`, `vhc_badchan` and `vhc_ctrl` (SE, 16 converters). The other four units have not finished, and both top levels and DE were not run (table below and known issues) | `make pnr` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr`, `vhc_egress`, `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` (SE, 16 converters). The other three units have not finished, and both top levels and DE were not run (table below and known issues) | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gave the figures below, with the constraints in force
@@ -136,7 +136,7 @@ tree is built.
 `make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py`
 from the final layout and timed on extracted parasitics, except where the row says
 otherwise. The hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, which
-is 60 ps in `syn/config.mk` now. DE was not run.
+is 30 ps in `syn/config.mk`. DE was not run.
 
 | Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Hold margin | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -146,20 +146,22 @@ is 60 ps in `syn/config.mk` now. DE was not run.
 | `vhc_ctrl` | 15,732 (1,607) | 3,710 (23.6%) | 0 | 4,269 um^2 | 0 | 0 of 15,801 | +745.1 / +1,185.7 ps | +76.8 / +2.4 ps | 30 ps | pass | `make pnr` |
 | `vhc_capture` | 37,777 after synthesis | 1,273 added after clock tree synthesis | | | | | +253.9 ps setup after global routing (flow report) | | 0 ps | stopped in detailed routing | `make pnr` |
 | `vhc_correct` | 19,002 after synthesis | 626 added after clock tree synthesis | | | | | +521.3 ps setup after clock tree synthesis (flow report) | | 0 ps | stopped in global routing | `make pnr` |
-| `vhc_ingest`, `vhc_tracker` | | | | | | | | | | not finished | `make pnr` |
+| `vhc_ingest` | 8,825 (971) | 3,159 (35.8%) | 6 | 43,274 um^2 | 0 | 0 of 9,007 | +715.0 / +1,162.4 ps | +120.1 / +18.3 ps | 60 ps | pass | `make pnr` |
+| `vhc_tracker` | | 5,835 added at clock tree synthesis | | | | | | | 60 ps | stopped at clock tree synthesis by the resizer's buffer limit; running again with 30 ps | `make pnr` |
 | `vhc_se` (top level) | | | | | | | | | | not run | `make pnr` |
 
-`vhc_ctrl` needs the most hold buffers for its size, because its clock tree is shallow
+`vhc_ctrl` needs many hold buffers for its size, because its clock tree is shallow
 (108 to 133 ps at BC) and every APB input must be delayed to the 272 ps input minimum
-delay.
+delay. `vhc_ingest` needs more still, because it was laid out with a 60 ps margin.
 
 ## Known issues
 
 - Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
   top level with the units as macros. Over two attempts, `vhc_table_mgr`, `vhc_egress`,
-  `vhc_badchan` and `vhc_ctrl` pass (table above). `vhc_capture` and `vhc_correct` were
-  stopped before routing finished in the first attempt, to stay in the memory budget,
-  and `vhc_ingest` and `vhc_tracker` have not finished. The SE top level and every DE
+  `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` pass (table above). `vhc_capture` and
+  `vhc_correct` were stopped before routing finished in the first attempt, to stay in
+  the memory budget, and `vhc_tracker` stopped at clock tree synthesis with a 60 ps hold
+  margin. The SE top level and every DE
   design were not laid out, so no path between units has been timed after layout, and
   `make gl` has not run on routed netlists of the engine. The runs are slowed by
   detailed routing of the units with fakeram macros, which took about 13 GB for
@@ -168,12 +170,14 @@ delay.
   `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
 - The flow's last hold repair works on the clock tree as estimated after global
   routing, which is slower than the extracted one, so output ports lose hold slack after
-  detailed routing: 23.5 ps on `vhc_egress` and 51 ps on the compressor. The hold margin
-  is therefore 60 ps. `vhc_table_mgr` was laid out with no margin and `vhc_egress`,
-  `vhc_badchan` and `vhc_ctrl` with 30 ps, and they pass as they are. The flow applies
-  the margin to every endpoint, although only output ports need it, so it costs many
-  hold buffers: after clock tree synthesis the compressor got 8,882 with 60 ps against
-  607 with 30 ps, and `vhc_tracker` 5,835.
+  detailed routing: 23.5 ps on `vhc_egress` and 51 ps on the compressor. The flow's
+  `HOLD_SLACK_MARGIN` applies to every endpoint, although only output ports need it. At
+  30 ps (`syn/config.mk`) the units pass but the compressor's outputs do not. At 60 ps
+  `vhc_ingest` passes with 3,159 hold buffers (35.8% of its cells), but the clock tree
+  stage of `vhc_tracker` (5,835 buffers) and of the compressor (8,882, against 607 at
+  30 ps) stops at the resizer's buffer limit. A repair aimed at the output ports alone,
+  or a closer estimate of the clock tree at global routing, needs more than the flow's
+  own variables. `vhc_table_mgr` was laid out with no margin.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
   utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
   50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
@@ -275,7 +279,7 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
-| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met. Laid out whole: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports) with a 30 ps hold margin. A second run with the 60 ps margin has not finished | `make pnr BUILDS=pc` |
+| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met after two attempts. Best, laid out whole with a 30 ps hold margin: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports). With a 60 ps margin the clock tree stage stopped at the resizer's buffer limit after 8,882 hold buffers | `make pnr BUILDS=pc` |
 | Gate level | reset from X and one stream test on the routed netlist | passed on the routed netlist of that layout: all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
 
 Compression, as packet bits over input bits (headers and trailers included), for one
@@ -302,9 +306,10 @@ to `pc_stream_results.json` in its run folder.
 - The layout misses hold at BC by 18.8 ps (total -164.4 ps) on 14 output ports
   (`s_axis_tready`, `m_axis_tvalid` and `prdata` bits), so the release line stays at
   release candidate. Global routing left `s_axis_tready` at +32.3 ps, and the extracted
-  clock tree, faster than the estimated one, took 51 ps of that. The hold margin is now
-  60 ps; the run with it had not finished when this release was cut. A layout takes
-  about two hours here, over an hour of it in detailed routing.
+  clock tree, faster than the estimated one, took 51 ps of that. A 60 ps hold margin,
+  the flow's only knob for it, stopped the clock tree stage at the resizer's buffer
+  limit, because it applies to every endpoint (see the engine's known issues). A layout
+  takes about two hours here, over an hour of it in detailed routing.
 - The gate-level stream test starts the 6,221 flops without reset from random values,
   because the netlist's block-cost accumulators hold their value through logic that
   Icarus resolves to X from an X start, although every 0 or 1 start gives the same
