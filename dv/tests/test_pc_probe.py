@@ -15,6 +15,7 @@ from tb import pc_env as pe
 from tb.pc_env import GapPattern, PcEnv, ReadyPattern, sample_words
 from tb.runner import SimConfig, run_test
 from tests.cases import pc_data
+from test_pc_modes import header_meets_write
 from test_pc_regs import check, finish_checks, measure_latencies, mid_cycle, orphans, record_accepts
 
 MODULE = Path(__file__).stem
@@ -544,27 +545,7 @@ async def reset_random_moments(dut):
 async def closing_header_meets_write(env: PcEnv, address: int, data: int, offset: int, samples) -> None:
     """Close an open view with a header taken offset cycles after a register write completes."""
     env.send_view(env.next_header(), samples[:20], None)
-    await env.wait_idle()
-    await FallingEdge(env.dut.clk)
-    write_cycle = env.cycle + 4 + max(0, -offset)
-    header_cycle = write_cycle + offset
-    accepted = len(env.accept_cycles)
-
-    async def write_at():
-        await mid_cycle(env, write_cycle - 3)
-        await env.write(address, data)
-
-    async def header_at():
-        await mid_cycle(env, header_cycle - 1)
-        env.send_view(env.next_header(), samples, trailer_word(env))
-
-    tasks = [cocotb.start_soon(write_at()), cocotb.start_soon(header_at())]
-    for task in tasks:
-        await task
-    await env.wait_idle()
-    check(env, env.write_cycles[-1] == write_cycle, f"write completed in cycle {env.write_cycles[-1]}, planned {write_cycle}")
-    headers = [cycle for cycle, kind in zip(env.accept_cycles[accepted:], env.accept_kinds[accepted:]) if kind == "header"]
-    check(env, headers == [header_cycle], f"closing header taken in cycles {headers}, planned {header_cycle}")
+    await header_meets_write(env, address, data, offset, samples)
 
 
 @cocotb.test()
