@@ -90,16 +90,22 @@ report() {
     --num-conv "$num_conv" | tee "$summary/$nickname.txt"
 }
 
+# Start a design from nothing, unless it resumes
+clean() {
+  local nickname=$1
+  if [ "$resume" != 1 ]; then
+    echo "run_pnr: cleaning $nickname"
+    for kind in results logs reports objects; do
+      rm -rf "${work:?}/$kind/asap7/$nickname"
+    done
+  fi
+}
+
 status=0
 for step in "${steps[@]}"; do
   # Assemble the top level from the hardened units
   if [ "$step" = top ]; then
-    if [ "$resume" != 1 ]; then
-      echo "run_pnr: cleaning the top level $top"
-      for kind in results logs reports objects; do
-        rm -rf "$work/$kind/asap7/$top"
-      done
-    fi
+    clean "$top"
     echo "run_pnr: ${flow[*]}"
     if ! "${flow[@]}"; then
       echo "run_pnr: $build: layout of $top failed" >&2
@@ -138,12 +144,7 @@ for step in "${steps[@]}"; do
   fi
 
   # Harden the unit through the flow's block rule, which runs it to generate_abstract
-  if [ "$resume" != 1 ]; then
-    echo "run_pnr: cleaning $nickname"
-    for kind in results logs reports objects; do
-      rm -rf "$work/$kind/asap7/$nickname"
-    done
-  fi
+  clean "$nickname"
   lef=$work/results/asap7/$nickname/base/$design.lef
   echo "run_pnr: ${flow[*]} $lef"
   if ! "${flow[@]}" "$lef"; then
