@@ -80,10 +80,12 @@ endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 
-# Repair hold to 30 ps above zero. The flow's last hold repair follows global routing,
-# where the estimated clock tree is slower than the extracted one, and only the output
-# ports lose by that, because their capturing clock is outside: vhc_egress lost 23.5 ps
-# of hold slack at BC after detailed routing. A margin of 60 ps, which the compressor's
-# outputs would need, stops the clock tree stage of vhc_tracker and of the compressor at
-# the resizer's buffer limit, because the flow applies it to every endpoint.
-export HOLD_SLACK_MARGIN ?= 30
+# Keep DFFHQx4 out of synthesis. It is the only flop cell with a true Q output, so every
+# flop without reset maps to it, and the resizer cannot swap it for DFFHQNx1 and an
+# inverter later. The platform's own list is repeated, because it assigns the variable.
+override DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7*
+export DONT_USE_CELLS
+
+# The hold margin stays at the flow default. The output ports get theirs from the
+# constraints, because a margin here applies to every endpoint and stopped clock tree
+# synthesis at the resizer's buffer limit at 60 ps.

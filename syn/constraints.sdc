@@ -21,11 +21,17 @@ set_clock_uncertainty -hold 10.0 [get_clocks clk]
 set clock_insertion_delay 240.0
 set clock_to_output_min 32.0
 
+# Hold 60 ps more at every output. The flow's last hold repair follows global routing,
+# where the estimated clock tree came out 23.5 to 51 ps slower than the extracted one, and
+# only outputs lose by that, because their capturing clock is outside the design. Sign-off
+# timing keeps this margin too.
+set output_hold_margin 60.0
+
 # Budget 20% of the cycle to the logic outside each port
 set input_delay_max [expr {0.20 * $clk_period}]
 set input_delay_min [expr {$clock_insertion_delay + $clock_to_output_min}]
 set output_delay_max [expr {0.20 * $clk_period}]
-set output_delay_min [expr {-$clock_insertion_delay}]
+set output_delay_min [expr {-($clock_insertion_delay + $output_hold_margin)}]
 
 # Constrain every port but the clock. The reset input keeps the same delays: in a unit
 # it comes from the reset synchronizer's flop, and at the top level it reaches only the
