@@ -70,7 +70,7 @@ package vhc_pcd_pkg;
   // Curve segment word, threshold 0 in the low bits, K below D
   typedef struct packed {
     logic signed [PCD_CURVE_W-1:0] step;
-    logic        [PCD_CURVE_W-1:0] base;
+    logic [PCD_CURVE_W-1:0]        base;
   } pcd_curve_point_t;
 
   typedef pcd_curve_point_t [PCD_THRESHOLDS-1:0] pcd_curve_word_t;
@@ -214,11 +214,11 @@ package vhc_pcd_pkg;
   // Ingest to pile-up: counts of a pixel, the header word, or the trailer data. The rate
   // scale is taken at the header and carried on every item of the view.
   typedef struct packed {
-    pcd_context_t                context;
+    pcd_context_t                view;
     logic [PCD_RATE_SCALE_W-1:0] rate_scale;
     logic                        saturated;
-    logic                   order;
-    logic [PCD_IN_W-1:0]    data;
+    logic                        order;
+    logic [PCD_IN_W-1:0]         data;
   } pcd_in_item_t;
 
   typedef logic [PCD_THRESHOLDS-1:0][PCD_CP_W-1:0] pcd_cp_t;
@@ -227,7 +227,7 @@ package vhc_pcd_pkg;
 
   // Pile-up to repair, and repair to stencil
   typedef struct packed {
-    pcd_context_t           context;
+    pcd_context_t           view;
     logic [PCD_FLAGS_W-1:0] flags;
     logic [PCD_COUNT_W-1:0] raw_count;
     pcd_cp_t                cp;
@@ -236,7 +236,7 @@ package vhc_pcd_pkg;
 
   // Stencil to matrix
   typedef struct packed {
-    pcd_context_t           context;
+    pcd_context_t           view;
     logic [PCD_FLAGS_W-1:0] flags;
     logic [PCD_COUNT_W-1:0] raw_count;
     pcd_cp_t                cp;
@@ -246,7 +246,7 @@ package vhc_pcd_pkg;
 
   // Matrix to egress
   typedef struct packed {
-    pcd_context_t           context;
+    pcd_context_t           view;
     logic [PCD_FLAGS_W-1:0] flags;
     logic [PCD_COUNT_W-1:0] raw_count;
     pcd_y_t                 y;
