@@ -1,0 +1,40 @@
+// Bind photon-counting input framing checker
+
+bind vhc_pcd_ingest vhc_pcd_ingest_chk #(
+    .MAX_ROW_LEN(MAX_ROW_LEN),
+    .MAX_PIXELS (MAX_PIXELS),
+    .CREDIT_W   (CREDIT_W)
+) u_vhc_pcd_ingest_chk (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .s_axis_tvalid                 (s_axis_tvalid),
+    .s_axis_tready                 (s_axis_tready),
+    .s_axis_tdata                  (s_axis_tdata),
+    .s_axis_tuser                  (s_axis_tuser),
+    .s_axis_tlast                  (s_axis_tlast),
+    .ctrl_ingest_enable            (ctrl_ingest_enable),
+    .ctrl_ingest_row_len           (ctrl_ingest_row_len),
+    .ctrl_ingest_num_rows          (ctrl_ingest_num_rows),
+    .ctrl_ingest_rate_scale        (ctrl_ingest_rate_scale),
+    .table_ingest_set              (table_ingest_set),
+    .table_ingest_set_valid        (table_ingest_set_valid),
+    .ingest_table_header           (ingest_table_header),
+    .stencil_ingest_credit         (stencil_ingest_credit),
+    .ingest_pileup_valid           (ingest_pileup_valid),
+    .ingest_pileup_item            (ingest_pileup_item),
+    .ingest_ctrl_view_open         (ingest_ctrl_view_open),
+    .ingest_ctrl_idle              (ingest_ctrl_idle),
+    .ingest_ctrl_event_view_in     (ingest_ctrl_event_view_in),
+    .ingest_ctrl_event_view_dropped(ingest_ctrl_event_view_dropped),
+    .ingest_ctrl_event_crc_error   (ingest_ctrl_event_crc_error),
+    .ingest_ctrl_event_gap         (ingest_ctrl_event_gap),
+    .ingest_ctrl_event_short       (ingest_ctrl_event_short),
+    .ingest_ctrl_event_long        (ingest_ctrl_event_long),
+    .ingest_ctrl_event_unterminated(ingest_ctrl_event_unterminated),
+    .ingest_ctrl_event_orphan      (ingest_ctrl_event_orphan),
+    .ingest_ctrl_event_pixel_in    (ingest_ctrl_event_pixel_in),
+    .credits                       (credits),
+    .credits_next                  (credits_next),
+    .closing_accept                (closing_accept),
+    .split_s1                      (split_s1)
+);
