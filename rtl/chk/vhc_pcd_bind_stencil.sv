@@ -1,0 +1,40 @@
+// Bind neighbour stencil checker
+
+bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
+    .MAX_ROW_LEN(MAX_ROW_LEN)
+) u_vhc_pcd_stencil_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .repair_stencil_valid (repair_stencil_valid),
+    .repair_stencil_item  (repair_stencil_item),
+    .fifo_push_ready      (fifo_push_ready),
+    .fifo_count           (fifo_count),
+    .stencil_ingest_credit(stencil_ingest_credit),
+    .head_valid           (head_valid),
+    .head_pop             (head_pop),
+    .head                 (head),
+    .credit_ok            (credit_ok),
+    .credit_count         (credit_count),
+    .egress_stencil_credit(egress_stencil_credit),
+    .drain_active         (drain_active),
+    .drain_upper          (drain_upper),
+    .header_pending       (header_pending),
+    .issue                (issue),
+    .issue_pixel          (issue_pixel),
+    .header_issue         (header_issue),
+    .pop_stream           (pop_stream),
+    .issue_column         (issue_column),
+    .slot_read_s1         (slot_read_s1),
+    .slot_read_column_s1  (slot_read_column_s1),
+    .slot_write_s1        (slot_write_s1),
+    .write_column_s1      (write_column_s1),
+    .first_write_s1       (first_write_s1),
+    .first_parity_s1      (first_parity_s1),
+    .issue_valid_s1       (issue_valid_s1),
+    .issue_item_s1        (issue_item_s1),
+    .issue_valid_s3       (issue_valid_s3),
+    .issue_item_s3        (issue_item_s3),
+    .slot_word_s3         (slot_word_s3),
+    .stencil_matrix_valid (stencil_matrix_valid),
+    .stencil_matrix_item  (stencil_matrix_item)
+);

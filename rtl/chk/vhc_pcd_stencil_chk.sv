@@ -1,0 +1,654 @@
+// Photon-counting stencil checker
+
+module vhc_pcd_stencil_chk
+  import vhc_pcd_pkg::*;
+  import vhc_pcd_stencil_pkg::*;
+#(
+    parameter  int unsigned MAX_ROW_LEN  = 512,
+    localparam int unsigned COLUMN_W     = $clog2(MAX_ROW_LEN),
+    localparam int unsigned FIFO_COUNT_W = $clog2(PCD_STENCIL_FIFO_DEPTH) + 1,
+    localparam int unsigned CREDIT_W     = $clog2(PCD_OUT_FIFO_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            repair_stencil_valid,
+    input pcd_cp_item_t                    repair_stencil_item,
+    input logic                            fifo_push_ready,
+    input logic         [FIFO_COUNT_W-1:0] fifo_count,
+    input logic                            stencil_ingest_credit,
+
+    input logic               head_valid,
+    input logic               head_pop,
+    // The checks read only some fields of the structures below
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_entry_t head,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                credit_ok,
+    input logic [CREDIT_W-1:0] credit_count,
+    input logic                egress_stencil_credit,
+
+    input logic                drain_active,
+    input logic                drain_upper,
+    input logic                header_pending,
+    input logic                issue,
+    input logic                issue_pixel,
+    input logic                header_issue,
+    input logic                pop_stream,
+    input logic [COLUMN_W-1:0] issue_column,
+
+    input logic [PCD_ROW_SLOTS-1:0]               slot_read_s1,
+    input logic [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1,
+    input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
+    input logic [     COLUMN_W-1:0]               write_column_s1,
+    input logic                                   first_write_s1,
+    input logic                                   first_parity_s1,
+
+    input logic                                   issue_valid_s1,
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_issue_t                     issue_item_s1,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                   issue_valid_s3,
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_issue_t                     issue_item_s3,
+    // verilator lint_on UNUSEDSIGNAL
+    input pcd_slot_word_t     [PCD_ROW_SLOTS-1:0] slot_word_s3,
+
+    input logic              stencil_matrix_valid,
+    input pcd_stencil_item_t stencil_matrix_item
+);
+
+  // Items in flight are bounded by the input FIFO, two rows and the pipeline
+  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 128);
+  localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned TOTAL_W = 32;
+  localparam int unsigned WAIT_W = 16;
+  localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
+  localparam logic [WAIT_W-1:0] DRAIN_LIMIT = WAIT_W'(MAX_ROW_LEN + 1);
+  localparam int unsigned DEEP_FIFO = 48;
+  localparam logic [PCD_FLAGS_W-1:0] SUBSTITUTED_MASK = PCD_FLAGS_W'(1) << PCD_FLAG_SUBSTITUTED;
+
+  // Pixel as the checker places it, with rows numbered across views
+  typedef struct packed {
+    logic [TOTAL_W-1:0]    global_row;
+    logic [PCD_SLOT_W-1:0] slot;
+    logic [PCD_GEOM_W-1:0] row;
+    logic [PCD_GEOM_W-1:0] column;
+  } place_t;
+
+  // Reads that an issued pixel must make
+  typedef struct packed {
+    logic                  valid;
+    logic                  above;
+    logic                  right;
+    logic [TOTAL_W-1:0]    global_row;
+    logic [PCD_SLOT_W-1:0] slot;
+    logic [PCD_GEOM_W-1:0] row;
+    logic [COLUMN_W-1:0]   column;
+  } read_expect_t;
+
+  // Write that a popped pixel must make
+  typedef struct packed {
+    logic                  valid;
+    logic [TOTAL_W-1:0]    global_row;
+    logic [PCD_SLOT_W-1:0] slot;
+    logic [COLUMN_W-1:0]   column;
+  } write_expect_t;
+
+  // Arm after the second clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before the edge after it.
+  logic reset_armed;
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_armed = 1'b0;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  logic                               push_pixel;
+  logic                               push_header;
+  logic                               push_trailer;
+  logic                               push_row_start;
+  logic           [      TOTAL_W-1:0] push_global_row;
+  logic           [   PCD_SLOT_W-1:0] push_slot;
+  place_t                             push_place;
+  // Only some fields of these are read
+  // verilator lint_off UNUSEDSIGNAL
+  pcd_context_t                       push_view;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                               push_view_open;
+  logic           [   PCD_GEOM_W-1:0] push_next_index;
+  logic           [   PCD_GEOM_W-1:0] push_next_row;
+  logic           [   PCD_GEOM_W-1:0] push_next_column;
+  logic           [      TOTAL_W-1:0] pushed_total;
+  logic           [      TOTAL_W-1:0] pushed_pixels;
+  logic           [      TOTAL_W-1:0] popped_total;
+  logic           [      TOTAL_W-1:0] popped_pixels;
+  logic           [      TOTAL_W-1:0] issued_pixels;
+  logic           [      TOTAL_W-1:0] issued_total;
+  logic           [      TOTAL_W-1:0] returned_total;
+  logic           [      TOTAL_W-1:0] credited_total;
+  logic           [      TOTAL_W-1:0] out_total;
+  pcd_cp_item_t                       item_queue            [  QUEUE_DEPTH];
+  place_t                             place_queue           [  QUEUE_DEPTH];
+  pcd_cp_item_t                       expected_out;
+  place_t                             pop_place;
+  place_t                             issue_place;
+  // verilator lint_off UNUSEDSIGNAL
+  place_t                             next_place;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [ QUEUE_ADDR_W-1:0] next_place_index;
+  logic                               right_received;
+  logic                               head_is_pixel;
+  logic                               pop_pixel;
+  write_expect_t                      write_expect_s1;
+  read_expect_t                       read_expect_s1;
+  read_expect_t                       read_expect_s2;
+  // verilator lint_off UNUSEDSIGNAL
+  read_expect_t                       read_expect_s3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [   PCD_SLOT_W-1:0] above_slot_s1;
+  logic           [      TOTAL_W-1:0] slot_row              [PCD_ROW_SLOTS] [MAX_ROW_LEN];
+  logic           [      TOTAL_W-1:0] first_row             [            2];
+  logic           [PCD_ROW_SLOTS-1:0] expected_reads_s1;
+  logic           [PCD_ROW_SLOTS-1:0] expected_writes_s1;
+  logic           [       WAIT_W-1:0] drain_wait;
+  logic                               pixel_s3;
+  logic           [   PCD_GEOM_W-1:0] view_row_len_s3;
+  logic           [   PCD_GEOM_W-1:0] view_num_rows_s3;
+  logic                               centre_unrecovered_s3;
+  logic                               left_unrecovered_s3;
+  // verilator lint_off UNUSEDSIGNAL
+  pcd_frame_t                         frame_s3;
+  pcd_slot_word_t                     right_word_s3;
+  pcd_slot_word_t                     above_word_s3;
+  pcd_slot_word_t                     below_word_s3;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Follow the input
+  assign push_pixel = repair_stencil_valid && (repair_stencil_item.view.kind == PCD_KIND_PIXEL);
+  assign push_header = repair_stencil_valid && (repair_stencil_item.view.kind == PCD_KIND_HEADER);
+  assign push_trailer = repair_stencil_valid && (repair_stencil_item.view.kind == PCD_KIND_TRAILER);
+  assign push_row_start = push_pixel && (repair_stencil_item.view.column == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_global_row <= '1;
+      push_slot <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
+    end else if (push_row_start) begin
+      push_global_row <= push_global_row + 1'b1;
+      push_slot <= pcd_slot_next(push_slot);
+    end
+  end
+
+  assign push_place = '{
+          global_row: push_row_start ? push_global_row + 1'b1 : push_global_row,
+          slot: push_row_start ? pcd_slot_next(push_slot) : push_slot,
+          row: repair_stencil_item.view.row,
+          column: repair_stencil_item.view.column
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_view_open  <= 1'b0;
+      push_next_index <= '0;
+    end else if (push_header) begin
+      push_view_open  <= 1'b1;
+      push_next_index <= '0;
+    end else if (push_trailer) begin
+      push_view_open <= 1'b0;
+    end else if (push_pixel) begin
+      push_next_index <= push_next_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_next_row <= '0;
+      push_next_column <= '0;
+    end else if (push_header) begin
+      push_next_row <= '0;
+      push_next_column <= '0;
+    end else if (push_pixel) begin
+      if (repair_stencil_item.view.column == push_view.row_len - 1'b1) begin
+        push_next_row <= push_next_row + 1'b1;
+        push_next_column <= '0;
+      end else begin
+        push_next_column <= push_next_column + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_header) begin
+      push_view <= repair_stencil_item.view;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_total  <= '0;
+      pushed_pixels <= '0;
+    end else if (repair_stencil_valid) begin
+      pushed_total  <= pushed_total + 1'b1;
+      pushed_pixels <= pushed_pixels + TOTAL_W'(push_pixel);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (repair_stencil_valid) begin
+      item_queue[pushed_total[QUEUE_ADDR_W-1:0]] <= repair_stencil_item;
+    end
+    if (push_pixel) begin
+      place_queue[pushed_pixels[QUEUE_ADDR_W-1:0]] <= push_place;
+    end
+  end
+
+  // Follow pops and issues
+  assign head_is_pixel = head.kind == PCD_KIND_PIXEL;
+  assign pop_pixel = head_pop && head_is_pixel;
+  assign pop_place = place_queue[popped_pixels[QUEUE_ADDR_W-1:0]];
+  assign issue_place = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]];
+  assign next_place_index = issued_pixels[QUEUE_ADDR_W-1:0] + 1'b1;
+  assign next_place = place_queue[next_place_index];
+
+  // The right neighbour of an issued pixel, if it was received, always arrived before the item
+  // that released the issue
+  assign right_received = (issued_pixels + 1'b1 < pushed_pixels)
+      && (next_place.global_row == issue_place.global_row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_total <= '0;
+      popped_pixels <= '0;
+      issued_total <= '0;
+      issued_pixels <= '0;
+      returned_total <= '0;
+      credited_total <= '0;
+      out_total <= '0;
+    end else begin
+      popped_total <= popped_total + TOTAL_W'(head_pop);
+      popped_pixels <= popped_pixels + TOTAL_W'(pop_pixel);
+      issued_total <= issued_total + TOTAL_W'(issue);
+      issued_pixels <= issued_pixels + TOTAL_W'(issue_pixel);
+      returned_total <= returned_total + TOTAL_W'(egress_stencil_credit);
+      credited_total <= credited_total + TOTAL_W'(stencil_ingest_credit);
+      out_total <= out_total + TOTAL_W'(stencil_matrix_valid);
+    end
+  end
+
+  // Expect the slot accesses one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_expect_s1 <= '0;
+      read_expect_s1  <= '0;
+      read_expect_s2  <= '0;
+      read_expect_s3  <= '0;
+    end else begin
+      write_expect_s1 <= '{
+          valid: pop_pixel,
+          global_row: pop_place.global_row,
+          slot: pop_place.slot,
+          column: COLUMN_W'(pop_place.column)
+      };
+      read_expect_s1 <= '{
+          valid: issue_pixel,
+          above: issue_place.row != '0,
+          right: right_received,
+          global_row: issue_place.global_row,
+          slot: issue_place.slot,
+          row: issue_place.row,
+          column: COLUMN_W'(issue_place.column)
+      };
+      read_expect_s2 <= read_expect_s1;
+      read_expect_s3 <= read_expect_s2;
+    end
+  end
+
+  assign above_slot_s1 = pcd_slot_previous(read_expect_s1.slot);
+
+  always_comb begin
+    expected_reads_s1  = '0;
+    expected_writes_s1 = '0;
+    if (read_expect_s1.valid && read_expect_s1.above) begin
+      expected_reads_s1[above_slot_s1] = 1'b1;
+    end
+    if (read_expect_s1.valid && read_expect_s1.right) begin
+      expected_reads_s1[read_expect_s1.slot] = 1'b1;
+    end
+    if (write_expect_s1.valid) begin
+      expected_writes_s1[write_expect_s1.slot] = 1'b1;
+    end
+  end
+
+  // Tag every slot entry and first pixel with the row written into it
+  always_ff @(posedge clk) begin
+    if (!checks_off && write_expect_s1.valid) begin
+      slot_row[write_expect_s1.slot][write_expect_s1.column] <= write_expect_s1.global_row;
+      if (write_expect_s1.column == '0) begin
+        first_row[write_expect_s1.global_row[0]] <= write_expect_s1.global_row;
+      end
+    end
+  end
+
+  // Time the drain while it has credit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wait <= '0;
+    end else if (!drain_active) begin
+      drain_wait <= '0;
+    end else if (credit_ok && drain_wait != '1) begin
+      drain_wait <= drain_wait + 1'b1;
+    end
+  end
+
+  // Expected output in input order
+  assign expected_out = item_queue[out_total[QUEUE_ADDR_W-1:0]];
+
+  // Follow the window for the cover points
+  assign pixel_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL);
+  assign frame_s3 = pcd_frame_t'(issue_item_s3.body);
+  assign right_word_s3 = slot_word_s3[issue_item_s3.centre_slot];
+  assign above_word_s3 = slot_word_s3[issue_item_s3.above_slot];
+  assign below_word_s3 = pcd_slot_word_t'(issue_item_s3.body[$bits(pcd_slot_word_t)-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_s3 && issue_item_s3.kind == PCD_KIND_HEADER) begin
+      view_row_len_s3  <= frame_s3.view.row_len;
+      view_num_rows_s3 <= frame_s3.view.num_rows;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre_unrecovered_s3 <= 1'b0;
+      left_unrecovered_s3   <= 1'b0;
+    end else if (pixel_s3) begin
+      centre_unrecovered_s3 <= right_word_s3.flags[PCD_FLAG_UNRECOVERED];
+      left_unrecovered_s3   <= centre_unrecovered_s3;
+    end
+  end
+
+  // Control known out of reset
+  input_valid_known :
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(repair_stencil_valid));
+
+  input_item_known :
+  assert property (@(posedge clk) disable iff (checks_off) repair_stencil_valid |-> !$isunknown(
+      repair_stencil_item
+  ));
+
+  output_valid_known :
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(stencil_matrix_valid));
+
+  output_item_known :
+  assert property (@(posedge clk) disable iff (checks_off) stencil_matrix_valid |-> !$isunknown(
+      stencil_matrix_item
+  ));
+
+  // Input keeps the framing that ingest makes
+  input_kind_defined :
+  assert property (@(posedge clk) disable iff (checks_off)
+      repair_stencil_valid |-> repair_stencil_item.view.kind inside {PCD_KIND_HEADER, PCD_KIND_PIXEL, PCD_KIND_TRAILER});
+
+  input_pixel_in_view :
+  assert property (@(posedge clk) disable iff (checks_off)
+      push_pixel || push_trailer |-> push_view_open);
+
+  input_header_between_views :
+  assert property (@(posedge clk) disable iff (checks_off) push_header |-> !push_view_open);
+
+  input_pixel_in_raster_order :
+  assert property (@(posedge clk) disable iff (checks_off) push_pixel |->
+      repair_stencil_item.view.index == push_next_index
+      && repair_stencil_item.view.column < push_view.row_len
+      && repair_stencil_item.view.row == push_next_row
+      && repair_stencil_item.view.column == push_next_column
+      && repair_stencil_item.view.row < push_view.num_rows);
+
+  input_row_len_in_range :
+  assert property (@(posedge clk) disable iff (checks_off) push_header |->
+      repair_stencil_item.view.row_len >= PCD_GEOM_W'(PCD_ROW_LEN_MIN)
+      && repair_stencil_item.view.row_len <= PCD_GEOM_W'(MAX_ROW_LEN));
+
+  input_pixel_view_of_header :
+  assert property (@(posedge clk) disable iff (checks_off) push_pixel |->
+      repair_stencil_item.view.set == push_view.set
+      && repair_stencil_item.view.no_cal == push_view.no_cal
+      && repair_stencil_item.view.row_len == push_view.row_len
+      && repair_stencil_item.view.num_rows == push_view.num_rows);
+
+  // Input FIFO and credit A
+  push_never_refused :
+  assert property (@(posedge clk) disable iff (checks_off) repair_stencil_valid |-> fifo_push_ready);
+
+  fifo_count_in_range :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fifo_count <= FIFO_COUNT_W'(PCD_STENCIL_FIFO_DEPTH));
+
+  ingest_credit_per_pop :
+  assert property (@(posedge clk) disable iff (checks_off) stencil_ingest_credit == $past(
+      head_pop
+  ));
+
+  ingest_credits_bounded :
+  assert property (@(posedge clk) disable iff (checks_off)
+      credited_total <= popped_total && popped_total <= pushed_total);
+
+  // Credit B
+  credit_in_range :
+  assert property (@(posedge clk) disable iff (checks_off) credit_count <= CREDITS_FULL);
+
+  credit_ok_matches :
+  assert property (@(posedge clk) disable iff (checks_off) credit_ok == (credit_count != '0));
+
+  issue_with_credit :
+  assert property (@(posedge clk) disable iff (checks_off) issue |-> credit_count != '0);
+
+  credit_return_expected :
+  assert property (@(posedge clk) disable iff (checks_off)
+      egress_stencil_credit && !issue |-> credit_count != CREDITS_FULL);
+
+  credit_matches_issues :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issued_total - returned_total == TOTAL_W'(CREDITS_FULL - credit_count));
+
+  // Slot ownership
+  slot_one_write :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(slot_write_s1));
+
+  slot_writes_as_expected :
+  assert property (@(posedge clk) disable iff (checks_off) slot_write_s1 == expected_writes_s1);
+
+  slot_write_column :
+  assert property (@(posedge clk) disable iff (checks_off)
+      write_expect_s1.valid |-> write_column_s1 == write_expect_s1.column);
+
+  first_pixel_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_write_s1 == (write_expect_s1.valid && write_expect_s1.column == '0));
+
+  first_pixel_parity :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_write_s1 |-> first_parity_s1 == write_expect_s1.global_row[0]);
+
+  slot_reads_as_expected :
+  assert property (@(posedge clk) disable iff (checks_off) slot_read_s1 == expected_reads_s1);
+
+  slot_reads_distinct :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_valid_s1 && issue_item_s1.kind == PCD_KIND_PIXEL && !issue_item_s1.above_missing
+      && !issue_item_s1.right_missing |-> issue_item_s1.above_slot != issue_item_s1.centre_slot);
+
+  above_read_column :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.above |->
+      slot_read_column_s1[above_slot_s1] == read_expect_s1.column);
+
+  above_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.above |->
+      slot_row[above_slot_s1][read_expect_s1.column] == read_expect_s1.global_row - 1'b1);
+
+  right_read_column :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.right |->
+      slot_read_column_s1[read_expect_s1.slot] == read_expect_s1.column + 1'b1);
+
+  right_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.right |->
+      slot_row[read_expect_s1.slot][read_expect_s1.column+1'b1] == read_expect_s1.global_row);
+
+  first_pixel_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s3.valid && read_expect_s3.column == '0 |->
+      issue_item_s3.first_parity == read_expect_s3.global_row[0]
+      && first_row[issue_item_s3.first_parity] == read_expect_s3.global_row);
+
+  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot_collision
+    no_read_write_collision :
+    assert property (@(posedge clk) disable iff (checks_off)
+        slot_read_s1[slot] && slot_write_s1[slot] |-> slot_read_column_s1[slot] != write_column_s1);
+  end
+
+  // Issue position follows the pops
+  stream_issue_position :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pop_stream |-> head.column == PCD_GEOM_W'(issue_column) && pop_place.row != '0);
+
+  issue_place_matches :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_valid_s1 && issue_item_s1.kind == PCD_KIND_PIXEL |->
+      read_expect_s1.valid && issue_item_s1.row == read_expect_s1.row
+      && issue_item_s1.column == PCD_GEOM_W'(read_expect_s1.column));
+
+  // Items leave once each, in input order
+  items_in_flight_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) pushed_total - out_total < QUEUE_DEPTH);
+
+  pixels_issued_after_pop :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_pixel |-> issued_pixels < popped_pixels + TOTAL_W'(pop_stream));
+
+  output_after_input :
+  assert property (@(posedge clk) disable iff (checks_off)
+      stencil_matrix_valid |-> out_total != pushed_total);
+
+  output_kind_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      stencil_matrix_valid |-> stencil_matrix_item.view.kind == expected_out.view.kind);
+
+  output_frame_unchanged :
+  assert property (@(posedge clk) disable iff (checks_off)
+      stencil_matrix_valid && expected_out.view.kind != PCD_KIND_PIXEL |->
+      stencil_matrix_item.view == expected_out.view && stencil_matrix_item.data == expected_out.data);
+
+  output_pixel_unchanged :
+  assert property (@(posedge clk) disable iff (checks_off)
+      stencil_matrix_valid && expected_out.view.kind == PCD_KIND_PIXEL |->
+      stencil_matrix_item.view.set == expected_out.view.set
+      && stencil_matrix_item.view.no_cal == expected_out.view.no_cal
+      && stencil_matrix_item.view.row_len == expected_out.view.row_len
+      && stencil_matrix_item.view.num_rows == expected_out.view.num_rows
+      && stencil_matrix_item.view.row == expected_out.view.row
+      && stencil_matrix_item.view.column == expected_out.view.column
+      && stencil_matrix_item.view.index == expected_out.view.index
+      && stencil_matrix_item.view.status == '0 && stencil_matrix_item.data == '0
+      && stencil_matrix_item.raw_count == expected_out.raw_count
+      && stencil_matrix_item.cp == expected_out.cp
+      && (stencil_matrix_item.flags & ~SUBSTITUTED_MASK) == (expected_out.flags & ~SUBSTITUTED_MASK));
+
+  // Progress: a drain, a waiting header and the head move whenever credit allows
+  drain_issues_with_credit :
+  assert property (@(posedge clk) disable iff (checks_off) drain_active && credit_ok |-> issue);
+
+  header_issues_with_credit :
+  assert property (@(posedge clk) disable iff (checks_off)
+      header_pending && !drain_active && credit_ok |-> header_issue);
+
+  head_pops_when_free :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_valid && !drain_active && !header_pending && credit_ok |-> head_pop);
+
+  first_row_pops_without_drain :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_valid && head_is_pixel && head.row_zero && !drain_active |-> head_pop);
+
+  first_row_waits_only_for_owner :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_valid && head_is_pixel && head.row_zero && !head_pop |->
+      drain_upper && head.column >= PCD_GEOM_W'(issue_column));
+
+  drain_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);
+
+  // Cover the drain meeting the next view, and credit running out
+  drain_overlaps_next_view :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pop_pixel && head.row_zero && drain_active);
+
+  first_row_waits_for_drain :
+  cover property (@(posedge clk) disable iff (checks_off)
+      head_valid && head_is_pixel && head.row_zero && !head_pop);
+
+  header_waits_for_drain :
+  cover property (@(posedge clk) disable iff (checks_off) header_pending && drain_active);
+
+  credit_exhausted :
+  cover property (@(posedge clk) disable iff (checks_off)
+      credit_count == '0 && (drain_active || header_pending || head_valid));
+
+  fifo_deep :
+  cover property (@(posedge clk) disable iff (checks_off) fifo_count >= FIFO_COUNT_W'(DEEP_FIFO));
+
+  // Cover every substitution case
+  substitute_left_edge :
+  cover property (@(posedge clk) disable iff (checks_off) pixel_s3 && issue_item_s3.column == '0);
+
+  substitute_right_edge :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && issue_item_s3.column == view_row_len_s3 - 1'b1);
+
+  substitute_top_edge :
+  cover property (@(posedge clk) disable iff (checks_off) pixel_s3 && issue_item_s3.row == '0);
+
+  substitute_bottom_edge :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && issue_item_s3.row == view_num_rows_s3 - 1'b1);
+
+  substitute_short_below :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && issue_item_s3.below_missing && issue_item_s3.row + 1'b1 < view_num_rows_s3);
+
+  substitute_short_right :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && issue_item_s3.right_missing && issue_item_s3.column + 1'b1 < view_row_len_s3);
+
+  substitute_unrecovered_left :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && issue_item_s3.column > PCD_GEOM_W'(1) && left_unrecovered_s3);
+
+  substitute_unrecovered_right :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && !issue_item_s3.right_missing && right_word_s3.flags[PCD_FLAG_UNRECOVERED]);
+
+  substitute_unrecovered_above :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && !issue_item_s3.above_missing && above_word_s3.flags[PCD_FLAG_UNRECOVERED]);
+
+  substitute_unrecovered_below :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pixel_s3 && !issue_item_s3.below_missing && below_word_s3.flags[PCD_FLAG_UNRECOVERED]);
+
+endmodule

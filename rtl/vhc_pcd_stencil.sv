@@ -1,0 +1,503 @@
+// Photon-counting neighbour stencil
+
+module vhc_pcd_stencil
+  import vhc_pcd_pkg::*;
+  import vhc_pcd_stencil_pkg::*;
+#(
+    parameter int unsigned MAX_ROW_LEN = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         repair_stencil_valid,
+    input  pcd_cp_item_t repair_stencil_item,
+    output logic         stencil_ingest_credit,
+
+    output logic              stencil_matrix_valid,
+    output pcd_stencil_item_t stencil_matrix_item,
+    input  logic              egress_stencil_credit
+);
+
+  localparam int unsigned COLUMN_W = $clog2(MAX_ROW_LEN);
+  localparam int unsigned ENTRY_W = $bits(pcd_stencil_entry_t);
+  localparam int unsigned WORD_W = $bits(pcd_slot_word_t);
+  localparam int unsigned FIFO_COUNT_W = $clog2(PCD_STENCIL_FIFO_DEPTH) + 1;
+  localparam int unsigned CREDIT_W = $clog2(PCD_OUT_FIFO_DEPTH + 1);
+  localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
+  localparam logic [PCD_SLOT_W-1:0] SLOT_LAST = PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
+
+  if (MAX_ROW_LEN < 8 || MAX_ROW_LEN != 2 ** COLUMN_W) begin : g_row_len_check
+    $error("vhc_pcd_stencil: MAX_ROW_LEN must be a power of two, at least 8");
+  end
+
+  // Input FIFO
+  pcd_slot_word_t                                       push_word;
+  pcd_stencil_entry_t                                   push_entry;
+  logic                                                 head_valid;
+  logic               [      ENTRY_W-1:0]               head_bits;
+  pcd_stencil_entry_t                                   head;
+  pcd_slot_word_t                                       head_word;
+  logic                                                 head_header;
+  logic                                                 head_trailer;
+  logic                                                 head_pixel;
+  logic                                                 head_column_zero;
+
+  // Pop decision
+  logic                                                 credit_ok;
+  logic                                                 row_zero_wait;
+  logic                                                 pop_allowed;
+  logic                                                 head_pop;
+  logic                                                 pop_header;
+  logic                                                 pop_trailer;
+  logic                                                 pop_pixel;
+  logic                                                 pop_stream;
+  logic               [   PCD_SLOT_W-1:0]               write_slot;
+  logic                                                 write_parity;
+
+  // Issue decision
+  logic                                                 drain_issue;
+  logic                                                 drain_pixel;
+  logic                                                 drain_trailer;
+  logic                                                 header_issue;
+  logic                                                 trailer_now;
+  logic                                                 trailer_now_pixel;
+  logic                                                 trailer_now_trailer;
+  logic                                                 issue_pixel;
+  logic                                                 issue_trailer;
+  logic                                                 issue;
+  logic                                                 issue_last_drained;
+  logic                                                 issue_row_start;
+  logic                                                 issue_column_last;
+  logic               [   PCD_SLOT_W-1:0]               issue_centre_slot;
+  logic               [   PCD_SLOT_W-1:0]               issue_above_slot;
+  pcd_stencil_issue_t                                   issue_item;
+
+  // Pop side state
+  logic               [   PCD_SLOT_W-1:0]               pop_slot;
+  logic                                                 pop_parity;
+  logic               [   PCD_GEOM_W-1:0]               view_drain_count;
+  logic                                                 view_upper;
+  logic                                                 header_pending;
+  pcd_frame_t                                           header_frame;
+
+  // Drain state
+  logic                                                 drain_active;
+  logic                                                 drain_upper;
+  logic               [   PCD_GEOM_W-1:0]               drain_remaining;
+  logic               [   PCD_BODY_W-1:0]               drain_body;
+
+  // Issue side state
+  logic               [     COLUMN_W-1:0]               issue_column;
+  logic               [     COLUMN_W-1:0]               issue_last_column;
+  logic               [   PCD_GEOM_W-1:0]               issue_row;
+  logic               [   PCD_GEOM_W-1:0]               issue_index;
+  logic                                                 issue_row_zero;
+  logic               [   PCD_SLOT_W-1:0]               issue_slot;
+  logic                                                 issue_parity;
+  logic               [     CREDIT_W-1:0]               credit_count;
+
+  // Slot ports, stage s1
+  logic               [PCD_ROW_SLOTS-1:0]               slot_read_s1;
+  logic               [PCD_ROW_SLOTS-1:0]               slot_write_s1;
+  logic               [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1;
+  logic               [     COLUMN_W-1:0]               write_column_s1;
+  pcd_slot_word_t                                       write_word_s1;
+  logic                                                 first_write_s1;
+  logic                                                 first_parity_s1;
+
+  // Issued items, stages s1 to s3
+  logic                                                 issue_valid_s1;
+  logic                                                 issue_valid_s2;
+  logic                                                 issue_valid_s3;
+  pcd_stencil_issue_t                                   issue_item_s1;
+  pcd_stencil_issue_t                                   issue_item_s2;
+  pcd_stencil_issue_t                                   issue_item_s3;
+  pcd_slot_word_t     [PCD_ROW_SLOTS-1:0]               slot_word_s3;
+
+  // The bound checker reads the FIFO's ready and count
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                                 fifo_push_ready;
+  logic               [ FIFO_COUNT_W-1:0]               fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Pack the entry and work out the drain of a view that ends after this pixel
+  always_comb begin
+    push_word = '{
+        flags: repair_stencil_item.flags,
+        raw_count: repair_stencil_item.raw_count,
+        cp: repair_stencil_item.cp
+    };
+
+    push_entry = '0;
+    push_entry.kind = repair_stencil_item.view.kind;
+    push_entry.column = repair_stencil_item.view.column;
+    push_entry.row_zero = repair_stencil_item.view.row == '0;
+    push_entry.upper_pending = !push_entry.row_zero
+        && (repair_stencil_item.view.column != repair_stencil_item.view.row_len - 1'b1);
+    push_entry.drain_count = push_entry.row_zero ? repair_stencil_item.view.column + 1'b1
+        : repair_stencil_item.view.row_len;
+    if (repair_stencil_item.view.kind == PCD_KIND_PIXEL) begin
+      push_entry.body = PCD_BODY_W'(push_word);
+    end else begin
+      push_entry.body = pcd_frame_t'{
+          view: repair_stencil_item.view,
+          data: repair_stencil_item.data
+      };
+    end
+  end
+
+  // Queue items from repair
+  // Credit A keeps the FIFO from filling, so a push is never refused.
+  vhc_fifo #(
+      .DEPTH  (PCD_STENCIL_FIFO_DEPTH),
+      .WIDTH  (ENTRY_W),
+      .USE_RAM(1'b1)
+  ) u_input_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(repair_stencil_valid),
+      .push_ready(fifo_push_ready),
+      .push_data (push_entry),
+      .pop_valid (head_valid),
+      .pop_ready (head_pop),
+      .pop_data  (head_bits),
+      .count     (fifo_count)
+  );
+
+  // Classify the head
+  assign head = pcd_stencil_entry_t'(head_bits);
+  assign head_word = pcd_slot_word_t'(head.body[WORD_W-1:0]);
+  assign head_header = head.kind == PCD_KIND_HEADER;
+  assign head_trailer = head.kind == PCD_KIND_TRAILER;
+  assign head_pixel = !head_header && !head_trailer;
+  assign head_column_zero = head.column == '0;
+
+  // Decide the pop
+  // A first-row pixel waits while the drain still has to read the entry it overwrites, which is
+  // the above neighbour of a drained pixel in the same column. Any other pixel that issues, and a
+  // trailer, waits for the drain before it and for its own header.
+  assign credit_ok = credit_count != '0;
+  assign row_zero_wait = drain_active && drain_upper && (head.column >= PCD_GEOM_W'(issue_column));
+
+  always_comb begin
+    if (head_header) begin
+      pop_allowed = !header_pending;
+    end else if (head_trailer) begin
+      pop_allowed = !drain_active && (!header_pending || credit_ok);
+    end else if (head.row_zero) begin
+      pop_allowed = !row_zero_wait;
+    end else begin
+      pop_allowed = !drain_active && !header_pending && credit_ok;
+    end
+  end
+
+  assign head_pop = head_valid && pop_allowed;
+  assign pop_header = head_pop && head_header;
+  assign pop_trailer = head_pop && head_trailer;
+  assign pop_pixel = head_pop && head_pixel;
+  assign pop_stream = pop_pixel && !head.row_zero;
+
+  // Pick the slot of the popped pixel
+  assign write_slot = head_column_zero ? pcd_slot_next(pop_slot) : pop_slot;
+  assign write_parity = head_column_zero ? !pop_parity : pop_parity;
+
+  // Decide the issue
+  // The drain goes first, then a header that waited behind it. A trailer that pops with no
+  // header waiting issues the first item of its drain in the same cycle, so a view boundary
+  // costs no cycle.
+  assign drain_issue = drain_active && credit_ok;
+  assign drain_pixel = drain_issue && (drain_remaining != '0);
+  assign drain_trailer = drain_issue && (drain_remaining == '0);
+  assign header_issue = header_pending && !drain_active && credit_ok;
+  assign trailer_now = pop_trailer && !header_pending && credit_ok;
+  assign trailer_now_pixel = trailer_now && (view_drain_count != '0);
+  assign trailer_now_trailer = trailer_now && (view_drain_count == '0);
+
+  assign issue_pixel = pop_stream || drain_pixel || trailer_now_pixel;
+  assign issue_trailer = drain_trailer || trailer_now_trailer;
+  assign issue = issue_pixel || issue_trailer || header_issue;
+
+  // Mark the last drained pixel, whose right neighbour was never received
+  assign issue_last_drained = (drain_pixel && (drain_remaining == PCD_GEOM_W'(1)))
+      || (trailer_now_pixel && (view_drain_count == PCD_GEOM_W'(1)));
+
+  // Build the issued item at the issue position
+  assign issue_row_start = issue_column == '0;
+  assign issue_column_last = issue_column == issue_last_column;
+  assign issue_centre_slot = issue_row_start ? pcd_slot_next(issue_slot) : issue_slot;
+  assign issue_above_slot = pcd_slot_previous(issue_centre_slot);
+
+  always_comb begin
+    issue_item = '0;
+    if (header_issue) begin
+      issue_item.kind = PCD_KIND_HEADER;
+    end else if (issue_trailer) begin
+      issue_item.kind = PCD_KIND_TRAILER;
+    end else begin
+      issue_item.kind = PCD_KIND_PIXEL;
+    end
+    issue_item.row = issue_row;
+    issue_item.column = PCD_GEOM_W'(issue_column);
+    issue_item.index = issue_index;
+    issue_item.centre_slot = issue_centre_slot;
+    issue_item.above_slot = issue_above_slot;
+    issue_item.first_parity = issue_row_start ? !issue_parity : issue_parity;
+    issue_item.left_missing = issue_row_start;
+    issue_item.right_missing = issue_column_last || issue_last_drained;
+    issue_item.above_missing = issue_row_zero;
+    issue_item.below_missing = !pop_stream;
+    if (header_issue) begin
+      issue_item.body = header_frame;
+    end else if (drain_trailer) begin
+      issue_item.body = drain_body;
+    end else begin
+      issue_item.body = head.body;
+    end
+  end
+
+  // Return credit A
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stencil_ingest_credit <= 1'b0;
+    end else begin
+      stencil_ingest_credit <= head_pop;
+    end
+  end
+
+  // Count credit B
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_count <= CREDITS_FULL;
+    end else if (issue && !egress_stencil_credit) begin
+      credit_count <= credit_count - 1'b1;
+    end else if (!issue && egress_stencil_credit) begin
+      credit_count <= credit_count + 1'b1;
+    end
+  end
+
+  // Track rows on the pop side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_slot   <= SLOT_LAST;
+      pop_parity <= 1'b1;
+    end else if (pop_pixel && head_column_zero) begin
+      pop_slot   <= write_slot;
+      pop_parity <= write_parity;
+    end
+  end
+
+  // Keep the drain of the view being popped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_drain_count <= '0;
+      view_upper <= 1'b0;
+    end else if (pop_header) begin
+      view_drain_count <= '0;
+      view_upper <= 1'b0;
+    end else if (pop_pixel) begin
+      view_drain_count <= head.drain_count;
+      view_upper <= head.upper_pending;
+    end
+  end
+
+  // Hold a header that arrives while a drain runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_pending <= 1'b0;
+    end else if (pop_header) begin
+      header_pending <= 1'b1;
+    end else if (header_issue) begin
+      header_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_header) begin
+      header_frame <= pcd_frame_t'(head.body);
+    end
+  end
+
+  // Run the drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_active <= 1'b0;
+    end else if (pop_trailer && !trailer_now_trailer) begin
+      drain_active <= 1'b1;
+    end else if (drain_trailer) begin
+      drain_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_remaining <= '0;
+    end else if (pop_trailer) begin
+      drain_remaining <= view_drain_count - PCD_GEOM_W'(trailer_now_pixel);
+    end else if (drain_pixel) begin
+      drain_remaining <= drain_remaining - 1'b1;
+    end
+  end
+
+  // The drain reads the row above the last row until it issues that row's last column
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_upper <= 1'b0;
+    end else if (pop_trailer) begin
+      drain_upper <= view_upper && !(trailer_now_pixel && issue_column_last);
+    end else if (drain_pixel && issue_column_last) begin
+      drain_upper <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_trailer) begin
+      drain_body <= head.body;
+    end
+  end
+
+  // Advance the issue position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_column <= '0;
+      issue_row <= '0;
+      issue_index <= '0;
+      issue_row_zero <= 1'b1;
+    end else if (header_issue) begin
+      issue_column <= '0;
+      issue_row <= '0;
+      issue_index <= '0;
+      issue_row_zero <= 1'b1;
+    end else if (issue_pixel) begin
+      issue_index <= issue_index + 1'b1;
+      if (issue_column_last) begin
+        issue_column <= '0;
+        issue_row <= issue_row + 1'b1;
+        issue_row_zero <= 1'b0;
+      end else begin
+        issue_column <= issue_column + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_last_column <= COLUMN_W'(MAX_ROW_LEN - 1);
+    end else if (header_issue) begin
+      issue_last_column <= COLUMN_W'(header_frame.view.row_len - 1'b1);
+    end
+  end
+
+  // Track rows on the issue side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_slot   <= SLOT_LAST;
+      issue_parity <= 1'b1;
+    end else if (issue_pixel && issue_row_start) begin
+      issue_slot   <= issue_centre_slot;
+      issue_parity <= !issue_parity;
+    end
+  end
+
+  // Register the slot ports
+  // The popped pixel is written, and the issued pixel reads its above neighbour from the row
+  // before and its right neighbour from its own row, so no slot sees two reads or two writes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_read_s1   <= '0;
+      slot_write_s1  <= '0;
+      first_write_s1 <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
+        slot_read_s1[slot] <= issue_pixel
+            && ((!issue_item.above_missing && issue_above_slot == PCD_SLOT_W'(slot))
+            || (!issue_item.right_missing && issue_centre_slot == PCD_SLOT_W'(slot)));
+        slot_write_s1[slot] <= pop_pixel && (write_slot == PCD_SLOT_W'(slot));
+      end
+      first_write_s1 <= pop_pixel && head_column_zero;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_pixel) begin
+      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
+        slot_read_column_s1[slot] <= (issue_above_slot == PCD_SLOT_W'(slot)) ? issue_column
+            : issue_column + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_pixel) begin
+      write_column_s1 <= head.column[COLUMN_W-1:0];
+      write_word_s1   <= head_word;
+      first_parity_s1 <= write_parity;
+    end
+  end
+
+  // Store rows in three slots
+  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot
+    logic [WORD_W-1:0] read_data;
+
+    vhc_ram_1r1w #(
+        .DEPTH(MAX_ROW_LEN),
+        .WIDTH(WORD_W)
+    ) u_slot (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .re   (slot_read_s1[slot]),
+        .raddr(slot_read_column_s1[slot]),
+        .rdata(read_data),
+        .we   (slot_write_s1[slot]),
+        .waddr(write_column_s1),
+        .wdata(write_word_s1)
+    );
+
+    assign slot_word_s3[slot] = pcd_slot_word_t'(read_data);
+  end
+
+  // Carry issued items over the slot read latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid_s1 <= 1'b0;
+      issue_valid_s2 <= 1'b0;
+      issue_valid_s3 <= 1'b0;
+    end else begin
+      issue_valid_s1 <= issue;
+      issue_valid_s2 <= issue_valid_s1;
+      issue_valid_s3 <= issue_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issue_item_s1 <= issue_item;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_s1) begin
+      issue_item_s2 <= issue_item_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_s2) begin
+      issue_item_s3 <= issue_item_s2;
+    end
+  end
+
+  // Form the window and the sums
+  vhc_pcd_stencil_window u_window (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .first_write_s1      (first_write_s1),
+      .first_parity_s1     (first_parity_s1),
+      .first_word_s1       (write_word_s1),
+      .issue_valid_s3      (issue_valid_s3),
+      .issue_item_s3       (issue_item_s3),
+      .slot_word_s3        (slot_word_s3),
+      .stencil_matrix_valid(stencil_matrix_valid),
+      .stencil_matrix_item (stencil_matrix_item)
+  );
+
+endmodule
