@@ -231,10 +231,11 @@ below checks each packet word for word against the model's encoder.
        beat instead holds the last block until the next view arrives, so the last view
        of a scan never leaves.
      - high
-     - The samples wait in a ring of at least two blocks plus the selection latency,
-       and the options in a queue. A block closes at its 16th sample, at the trailer or
-       at a header that closes the view, and is coded only once its option is known.
-       The reservations count the samples held in the ring.
+     - The samples wait in a ring and the options in a queue. A block closes at its
+       16th sample, at the trailer or at a header that closes the view, and is coded
+       only once its option is known. A proof shows that the ring never holds more
+       than one block and the items of the selection latency, 20 entries, so it has
+       32. The reservations count the samples held in the ring.
      - ``test_pc_review.py``: ``test_c1_gaps_and_late_trailers`` (random input gaps,
        trailers thousands of cycles after the last sample, last blocks of 1 to 15
        samples, and a last view that must leave with no further input).

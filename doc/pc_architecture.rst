@@ -82,18 +82,23 @@ a queue. The ring's head leaves as soon as it is a header or a trailer, or a sam
 block's option is known. While the head block waits for its option, only the items
 that arrive during the selection latency can queue behind it, because a block's option
 comes 5 cycles after the block closes. The ring therefore never holds more than one block
-and 4 more items, 20 of its 64 entries.
+and 4 more items, 20 entries, which the sample ring proof shows. It has 32 entries, the
+smallest power of two that holds them.
 
 Memories
 --------
 
-==============  ===============================  ======================================
+==============  ===============================  ==============================================
 Memory          Size                             Built as
-==============  ===============================  ======================================
+==============  ===============================  ==============================================
 Row buffer      ``MAX_ROW_LEN`` x 24 bits        1R1W RAM wrapper (macro at 256 rows)
-Sample ring     64 entries                       flops
-Output FIFO     128 x 66 bits                    two 1R1W banks of 64 words
-==============  ===============================  ======================================
+Sample ring     32 x 53 bits                     flops
+Output FIFO     128 x 64 bits of data            two 1R1W banks of 64 x 64 bits, one macro each
+Word flags      128 x 2 bits                     flops beside the banks
+==============  ===============================  ==============================================
+
+The first and last flags of each output word stay out of the banks, because two more bits
+would take a second 64-bit macro lane in each bank.
 
 Latency
 -------

@@ -22,7 +22,6 @@ module vhc_pc_egress
     output logic                          egress_ctrl_event_packet_out
 );
 
-  localparam int unsigned WORD_W = $bits(pc_out_word_t);
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = PC_OUT_DEPTH / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
@@ -33,6 +32,12 @@ module vhc_pc_egress
   localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PREFETCH_INDEX_W = $clog2(PREFETCH_DEPTH);
   localparam int unsigned PREFETCH_COUNT_W = PREFETCH_INDEX_W + 1;
+
+  // First and last flags of a word
+  typedef struct packed {
+    logic first;
+    logic last;
+  } word_flags_t;
 
   if (PC_OUT_DEPTH != BANKS * 2 ** BANK_ADDR_W) begin : g_depth_check
     $error("vhc_pc_egress: PC_OUT_DEPTH must be a power of two, at least 4");
@@ -73,7 +78,12 @@ module vhc_pc_egress
   logic         [             BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
   pc_out_word_t [             BANKS-1:0]                  bank_wdata;
   logic         [             BANKS-1:0]                  bank_re;
-  logic         [             BANKS-1:0][     WORD_W-1:0] bank_rdata;
+  logic         [             BANKS-1:0][   PC_OUT_W-1:0] bank_rdata;
+  logic         [             BANKS-1:0][    INDEX_W-1:0] flag_waddr;
+  word_flags_t  [             BANKS-1:0]                  bank_wflags;
+  word_flags_t                                            flag_entries         [  PC_OUT_DEPTH];
+  word_flags_t                                            read_flags_s1;
+  word_flags_t                                            read_flags_s2;
   pc_out_word_t                                           ram_rdata;
 
   // Prefetch buffer and output register
@@ -156,10 +166,12 @@ module vhc_pc_egress
     assign bank_waddr[bank] = write_row + BANK_ADDR_W'(bank == 0 && ram_write_index[0]);
     assign bank_wdata[bank] = first_here ? pending_words[0] : pending_words[1];
     assign bank_re[bank] = ram_read && (ram_read_index[0] == 1'(bank));
+    assign flag_waddr[bank] = {bank_waddr[bank], 1'(bank)};
+    assign bank_wflags[bank] = '{first: bank_wdata[bank].first, last: bank_wdata[bank].last};
 
     vhc_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
+        .WIDTH(PC_OUT_W)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
@@ -168,8 +180,31 @@ module vhc_pc_egress
         .rdata(bank_rdata[bank]),
         .we   (bank_we[bank]),
         .waddr(bank_waddr[bank]),
-        .wdata(bank_wdata[bank])
+        .wdata(bank_wdata[bank].data)
     );
+  end
+
+  // Keep the flags of the bank words in flops
+  // Two more bits would take a second 64-bit macro lane in each bank, so only the data goes
+  // to the banks. The flags follow the same addresses and the same two-cycle read.
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (bank_we[bank]) begin
+        flag_entries[flag_waddr[bank]] <= bank_wflags[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      read_flags_s1 <= flag_entries[ram_read_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s1) begin
+      read_flags_s2 <= read_flags_s1;
+    end
   end
 
   // Advance bank pointers and count
@@ -225,7 +260,11 @@ module vhc_pc_egress
     end
   end
 
-  assign ram_rdata = pc_out_word_t'(bank_rdata[read_bank_s2]);
+  assign ram_rdata = '{
+          first: read_flags_s2.first,
+          last: read_flags_s2.last,
+          data: bank_rdata[read_bank_s2]
+      };
 
   // Fill the prefetch buffer from the banks or the bypass
   assign prefetch_write_count = bypass ? write_count : PENDING_W'(read_valid_s2);

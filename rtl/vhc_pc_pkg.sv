@@ -59,7 +59,8 @@ package vhc_pc_pkg;
   localparam int unsigned PC_WORD_COUNT_W = 2;
 
   // Sample ring and option queue
-  localparam int unsigned PC_RING_DEPTH = 64;
+  // The ring proof bounds the ring at 20 entries, so the ring takes the next power of two.
+  localparam int unsigned PC_RING_DEPTH = 32;
   localparam int unsigned PC_OPTION_QUEUE_DEPTH = 8;
   localparam int unsigned PC_SELECT_LATENCY_MAX = 16;
 

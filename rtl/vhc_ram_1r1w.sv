@@ -16,8 +16,10 @@ module vhc_ram_1r1w #(
 );
 
 `ifdef VHC_SYNTH_MACROS
+  // Map an array of exactly 4,096 bits to a macro too, because one 64 x 64 register file is
+  // several times smaller than 4,096 flops.
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam bit MACRO_STORAGE = DEPTH * WIDTH > FLOP_LIMIT_BITS;
+  localparam bit MACRO_STORAGE = DEPTH * WIDTH >= FLOP_LIMIT_BITS;
 `else
   localparam bit MACRO_STORAGE = 1'b0;
 `endif

@@ -296,7 +296,9 @@ module pc_egress_fv
   end
 
   // Locate the watched word: output register, prefetch buffer, bank read stages, banks, skid
-  // These invariants close the induction.
+  // These invariants close the induction. The banks hold the data and flops beside them the
+  // flags.
+  logic [        1:0] watched_flags;
   logic [COUNT_W-1:0] ahead_prefetch;
   logic [COUNT_W-1:0] ahead_s2;
   logic [COUNT_W-1:0] ahead_s1;
@@ -318,6 +320,7 @@ module pc_egress_fv
   assign ram_row = ram_slot[INDEX_W-1:1];
   assign s1_index = u_egress.ram_read_index - 1'b1;
   assign s2_index = s1_index - INDEX_W'(u_egress.read_valid_s1);
+  assign watched_flags = {watched.first, watched.last};
 
   always_comb begin
     if (rst_n) begin
@@ -342,22 +345,25 @@ module pc_egress_fv
       end else if (watched_ahead < ahead_s2) begin
         assert (u_egress.prefetch_entries[prefetch_slot] == watched);
       end else if (watched_ahead < ahead_s1) begin
+        assert (u_egress.read_flags_s2 == watched_flags);
         if (u_egress.read_bank_s2) begin
-          assert (u_egress.g_bank[1].u_bank.rdata == watched);
+          assert (u_egress.g_bank[1].u_bank.rdata == watched.data);
         end else begin
-          assert (u_egress.g_bank[0].u_bank.rdata == watched);
+          assert (u_egress.g_bank[0].u_bank.rdata == watched.data);
         end
       end else if (watched_ahead < ahead_ram) begin
+        assert (u_egress.read_flags_s1 == watched_flags);
         if (u_egress.read_bank_s1) begin
-          assert (u_egress.g_bank[1].u_bank.g_flops.read_data_s1 == watched);
+          assert (u_egress.g_bank[1].u_bank.g_flops.read_data_s1 == watched.data);
         end else begin
-          assert (u_egress.g_bank[0].u_bank.g_flops.read_data_s1 == watched);
+          assert (u_egress.g_bank[0].u_bank.g_flops.read_data_s1 == watched.data);
         end
       end else if (watched_ahead < ahead_skid) begin
+        assert (u_egress.flag_entries[ram_slot] == watched_flags);
         if (ram_slot[0]) begin
-          assert (u_egress.g_bank[1].u_bank.g_flops.memory[ram_row] == watched);
+          assert (u_egress.g_bank[1].u_bank.g_flops.memory[ram_row] == watched.data);
         end else begin
-          assert (u_egress.g_bank[0].u_bank.g_flops.memory[ram_row] == watched);
+          assert (u_egress.g_bank[0].u_bank.g_flops.memory[ram_row] == watched.data);
         end
       end else begin
         assert (u_egress.skid_valid);

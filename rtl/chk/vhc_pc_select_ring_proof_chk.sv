@@ -3,8 +3,8 @@
 module vhc_pc_select_ring_proof_chk
   import vhc_pc_pkg::*;
 #(
-    parameter int unsigned RING_ADDR_W   = 6,
-    parameter int unsigned RING_COUNT_W  = 7,
+    parameter int unsigned RING_ADDR_W   = 5,
+    parameter int unsigned RING_COUNT_W  = 6,
     parameter int unsigned QUEUE_COUNT_W = 4
 ) (
     input logic                                clk,
@@ -489,8 +489,7 @@ module vhc_pc_select_ring_proof_chk
     slot_in_flight :
     assert property (@(posedge clk) disable iff (checks_off)
         used && sample && closed_ago != '0 && closed_ago <= TAG_W'(flight_count)
-        |-> behind_tail + 1'b1 <= RING_COUNT_W'(block_rest)
-        + RING_COUNT_W'(flight_age[flight_index]));
+        |-> behind_tail + 1'b1 <= block_rest + RING_COUNT_W'(flight_age[flight_index]));
 
     // Tail follows the open view and block
     slot_tail_sample :

@@ -317,10 +317,6 @@ to `pc_stream_results.json` in its run folder.
 - The sample-ring proof's induction step is a one-cycle bounded check from a free state
   on ABC, because the flow's k-induction (smtbmc) did not decide it in 15 minutes. The
   Rice sums and the choice are free values in it, and the choice itself has its own proof.
-- The sample ring has 64 entries against a proved bound of 20, and the output banks keep
-  the first and last flags of each word in a second 64-bit macro lane. A 32-entry ring
-  and flags in flops would save roughly 8% and 6% of the block's area. Neither was done,
-  so that the laid-out RTL stays the tested one.
 - The output FIFO stays within its two write ports and one skid word only because a
   header always separates two trailers, which the frame unit guarantees. The egress
   checker asserts the packer's word patterns and this order.
