@@ -26,6 +26,11 @@ module vhc_pcd_stencil
   localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
   localparam logic [PCD_SLOT_W-1:0] SLOT_LAST = PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
 
+  // Hold the frames of three views shorter than a row, and the next header, during one drain
+  localparam int unsigned FRAME_QUEUE_DEPTH = 8;
+  localparam int unsigned FRAME_W = $bits(pcd_queued_frame_t);
+  localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1;
+
   if (MAX_ROW_LEN < 8 || MAX_ROW_LEN != 2 ** COLUMN_W) begin : g_row_len_check
     $error("vhc_pcd_stencil: MAX_ROW_LEN must be a power of two, at least 8");
   end
@@ -44,7 +49,12 @@ module vhc_pcd_stencil
 
   // Pop decision
   logic                                                 credit_ok;
+  logic               [   PCD_SLOT_W-1:0]               rows_ahead;
+  logic               [   PCD_SLOT_W-1:0]               head_rows_ahead;
+  logic                                                 issue_row_closed;
+  logic                                                 issue_column_passed;
   logic                                                 row_zero_wait;
+  logic                                                 trailer_direct;
   logic                                                 pop_allowed;
   logic                                                 head_pop;
   logic                                                 pop_header;
@@ -59,6 +69,8 @@ module vhc_pcd_stencil
   logic                                                 drain_pixel;
   logic                                                 drain_trailer;
   logic                                                 header_issue;
+  logic                                                 frame_load;
+  logic                                                 drain_start;
   logic                                                 trailer_now;
   logic                                                 trailer_now_pixel;
   logic                                                 trailer_now_trailer;
@@ -76,13 +88,23 @@ module vhc_pcd_stencil
   logic               [   PCD_SLOT_W-1:0]               pop_slot;
   logic                                                 pop_parity;
   logic               [   PCD_GEOM_W-1:0]               view_drain_count;
-  logic                                                 view_upper;
-  logic                                                 header_pending;
-  pcd_frame_t                                           header_frame;
+
+  // Frame queue
+  logic                                                 frame_push;
+  pcd_queued_frame_t                                    frame_entry;
+  logic                                                 frame_room;
+  logic                                                 frame_valid;
+  logic               [      FRAME_W-1:0]               frame_bits;
+  pcd_queued_frame_t                                    frame_head;
+  pcd_frame_t                                           frame_head_frame;
+  logic                                                 frame_header;
+  logic                                                 frame_trailer;
+  logic                                                 frame_last;
+  logic                                                 frame_take;
+  logic               [FRAME_COUNT_W-1:0]               frame_count;
 
   // Drain state
   logic                                                 drain_active;
-  logic                                                 drain_upper;
   logic               [   PCD_GEOM_W-1:0]               drain_remaining;
   logic               [   PCD_BODY_W-1:0]               drain_body;
 
@@ -132,8 +154,6 @@ module vhc_pcd_stencil
     push_entry.kind = repair_stencil_item.view.kind;
     push_entry.column = repair_stencil_item.view.column;
     push_entry.row_zero = repair_stencil_item.view.row == '0;
-    push_entry.upper_pending = !push_entry.row_zero
-        && (repair_stencil_item.view.column != repair_stencil_item.view.row_len - 1'b1);
     push_entry.drain_count = push_entry.row_zero ? repair_stencil_item.view.column + 1'b1
         : repair_stencil_item.view.row_len;
     if (repair_stencil_item.view.kind == PCD_KIND_PIXEL) begin
@@ -173,21 +193,30 @@ module vhc_pcd_stencil
   assign head_column_zero = head.column == '0;
 
   // Decide the pop
-  // A first-row pixel waits while the drain still has to read the entry it overwrites, which is
-  // the above neighbour of a drained pixel in the same column. Any other pixel that issues, and a
-  // trailer, waits for the drain before it and for its own header.
+  // A header or trailer waits in the frame queue while issues are owed before it, so the
+  // pixels of a later view's first row still pop. Such a pixel writes the entry of the row three
+  // before it, whose last reader is output (g - 2, c), so it waits until the issue has passed
+  // that output or closed its row. A first pixel waits one column more, because the window
+  // reads the first pixel of row g - 2 from a register that this pop overwrites two cycles on.
+  // Any other pixel issues, so it waits for everything queued before it.
   assign credit_ok = credit_count != '0;
-  assign row_zero_wait = drain_active && drain_upper && (head.column >= PCD_GEOM_W'(issue_column));
+  assign rows_ahead = pcd_slot_distance(pop_slot, issue_slot);
+  assign head_rows_ahead = rows_ahead + PCD_SLOT_W'(head_column_zero);
+  assign issue_row_closed = issue_column == '0;
+  assign issue_column_passed = head_column_zero ? (issue_column > COLUMN_W'(1))
+      : (PCD_GEOM_W'(issue_column) > head.column);
+  assign row_zero_wait = (head_rows_ahead == PCD_SLOT_W'(3))
+      || (head_rows_ahead == PCD_SLOT_W'(2) && !issue_row_closed && !issue_column_passed);
 
   always_comb begin
     if (head_header) begin
-      pop_allowed = !header_pending;
+      pop_allowed = frame_room;
     end else if (head_trailer) begin
-      pop_allowed = !drain_active && (!header_pending || credit_ok);
+      pop_allowed = trailer_direct || frame_room;
     end else if (head.row_zero) begin
       pop_allowed = !row_zero_wait;
     end else begin
-      pop_allowed = !drain_active && !header_pending && credit_ok;
+      pop_allowed = !drain_active && !frame_valid && credit_ok;
     end
   end
 
@@ -202,14 +231,25 @@ module vhc_pcd_stencil
   assign write_parity = head_column_zero ? !pop_parity : pop_parity;
 
   // Decide the issue
-  // The drain goes first, then a header that waited behind it. A trailer that pops with no
-  // header waiting issues the first item of its drain in the same cycle, so a view boundary
-  // costs no cycle.
+  // The drain goes first, then the frames queued behind it in order. A trailer that pops with
+  // nothing queued starts its drain at once and issues its first item in the same cycle, so a
+  // view boundary costs no cycle. A queued trailer takes one cycle to start its drain.
+  assign frame_head = pcd_queued_frame_t'(frame_bits);
+  assign frame_head_frame = pcd_frame_t'(frame_head.body);
+  assign frame_header = frame_valid && !frame_head.trailer;
+  assign frame_trailer = frame_valid && frame_head.trailer;
+  assign frame_last = frame_count == FRAME_COUNT_W'(1);
+
   assign drain_issue = drain_active && credit_ok;
   assign drain_pixel = drain_issue && (drain_remaining != '0);
   assign drain_trailer = drain_issue && (drain_remaining == '0);
-  assign header_issue = header_pending && !drain_active && credit_ok;
-  assign trailer_now = pop_trailer && !header_pending && credit_ok;
+  assign header_issue = frame_header && !drain_active && credit_ok;
+  assign frame_load = frame_trailer && !drain_active;
+  assign frame_take = header_issue || frame_load;
+
+  assign trailer_direct = !drain_active && (!frame_valid || (frame_last && header_issue));
+  assign drain_start = pop_trailer && trailer_direct;
+  assign trailer_now = drain_start && !frame_valid && credit_ok;
   assign trailer_now_pixel = trailer_now && (view_drain_count != '0);
   assign trailer_now_trailer = trailer_now && (view_drain_count == '0);
 
@@ -247,7 +287,7 @@ module vhc_pcd_stencil
     issue_item.above_missing = issue_row_zero;
     issue_item.below_missing = !pop_stream;
     if (header_issue) begin
-      issue_item.body = header_frame;
+      issue_item.body = frame_head_frame;
     end else if (drain_trailer) begin
       issue_item.body = drain_body;
     end else begin
@@ -290,38 +330,38 @@ module vhc_pcd_stencil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       view_drain_count <= '0;
-      view_upper <= 1'b0;
     end else if (pop_header) begin
       view_drain_count <= '0;
-      view_upper <= 1'b0;
     end else if (pop_pixel) begin
       view_drain_count <= head.drain_count;
-      view_upper <= head.upper_pending;
     end
   end
 
-  // Hold a header that arrives while a drain runs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_pending <= 1'b0;
-    end else if (pop_header) begin
-      header_pending <= 1'b1;
-    end else if (header_issue) begin
-      header_pending <= 1'b0;
-    end
-  end
+  // Queue headers and trailers that pop while issues are owed before them
+  assign frame_push  = pop_header || (pop_trailer && !trailer_direct);
+  assign frame_entry = '{trailer: head_trailer, drain_count: view_drain_count, body: head.body};
 
-  always_ff @(posedge clk) begin
-    if (pop_header) begin
-      header_frame <= pcd_frame_t'(head.body);
-    end
-  end
+  vhc_fifo #(
+      .DEPTH  (FRAME_QUEUE_DEPTH),
+      .WIDTH  (FRAME_W),
+      .USE_RAM(1'b0)
+  ) u_frame_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(frame_push),
+      .push_ready(frame_room),
+      .push_data (frame_entry),
+      .pop_valid (frame_valid),
+      .pop_ready (frame_take),
+      .pop_data  (frame_bits),
+      .count     (frame_count)
+  );
 
   // Run the drain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_active <= 1'b0;
-    end else if (pop_trailer && !trailer_now_trailer) begin
+    end else if ((drain_start && !trailer_now_trailer) || frame_load) begin
       drain_active <= 1'b1;
     end else if (drain_trailer) begin
       drain_active <= 1'b0;
@@ -331,27 +371,20 @@ module vhc_pcd_stencil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_remaining <= '0;
-    end else if (pop_trailer) begin
+    end else if (drain_start) begin
       drain_remaining <= view_drain_count - PCD_GEOM_W'(trailer_now_pixel);
+    end else if (frame_load) begin
+      drain_remaining <= frame_head.drain_count;
     end else if (drain_pixel) begin
       drain_remaining <= drain_remaining - 1'b1;
     end
   end
 
-  // The drain reads the row above the last row until it issues that row's last column
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_upper <= 1'b0;
-    end else if (pop_trailer) begin
-      drain_upper <= view_upper && !(trailer_now_pixel && issue_column_last);
-    end else if (drain_pixel && issue_column_last) begin
-      drain_upper <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (pop_trailer) begin
+    if (drain_start) begin
       drain_body <= head.body;
+    end else if (frame_load) begin
+      drain_body <= frame_head.body;
     end
   end
 
@@ -376,6 +409,9 @@ module vhc_pcd_stencil
       end else begin
         issue_column <= issue_column + 1'b1;
       end
+    end else if (issue_trailer) begin
+      // Close a short last row, so the first row of a later view sees it finished
+      issue_column <= '0;
     end
   end
 
@@ -383,7 +419,7 @@ module vhc_pcd_stencil
     if (!rst_n) begin
       issue_last_column <= COLUMN_W'(MAX_ROW_LEN - 1);
     end else if (header_issue) begin
-      issue_last_column <= COLUMN_W'(header_frame.view.row_len - 1'b1);
+      issue_last_column <= COLUMN_W'(frame_head_frame.view.row_len - 1'b1);
     end
   end
 

@@ -28,10 +28,16 @@ package vhc_pcd_stencil_pkg;
     pcd_kind_e             kind;
     logic [PCD_GEOM_W-1:0] column;
     logic                  row_zero;
-    logic                  upper_pending;
     logic [PCD_GEOM_W-1:0] drain_count;
     logic [PCD_BODY_W-1:0] body;
   } pcd_stencil_entry_t;
+
+  // Header or trailer waiting for its issue, with the drain that a trailer starts
+  typedef struct packed {
+    logic                  trailer;
+    logic [PCD_GEOM_W-1:0] drain_count;
+    logic [PCD_BODY_W-1:0] body;
+  } pcd_queued_frame_t;
 
   // Issued item on its way to the window, with the neighbours known to be missing
   typedef struct packed {
@@ -57,6 +63,12 @@ package vhc_pcd_stencil_pkg;
   // Previous slot in rotation
   function automatic logic [PCD_SLOT_W-1:0] pcd_slot_previous(input logic [PCD_SLOT_W-1:0] slot);
     return (slot == '0) ? PCD_SLOT_W'(PCD_ROW_SLOTS - 1) : slot - 1'b1;
+  endfunction
+
+  // Rows from the earlier slot's row to the later one's, when they are at most two apart
+  function automatic logic [PCD_SLOT_W-1:0] pcd_slot_distance(input logic [PCD_SLOT_W-1:0] later,
+                                                              input logic [PCD_SLOT_W-1:0] earlier);
+    return (later >= earlier) ? later - earlier : later + PCD_SLOT_W'(PCD_ROW_SLOTS) - earlier;
   endfunction
 
 endpackage

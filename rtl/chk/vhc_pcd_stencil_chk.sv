@@ -30,8 +30,10 @@ module vhc_pcd_stencil_chk
     input logic                egress_stencil_credit,
 
     input logic                drain_active,
-    input logic                drain_upper,
-    input logic                header_pending,
+    input logic                frame_push,
+    input logic                frame_room,
+    input logic                frame_valid,
+    input logic                frame_header,
     input logic                issue,
     input logic                issue_pixel,
     input logic                header_issue,
@@ -144,6 +146,10 @@ module vhc_pcd_stencil_chk
   pcd_cp_item_t                       expected_out;
   place_t                             pop_place;
   place_t                             issue_place;
+  logic           [      TOTAL_W-1:0] last_pop_row;
+  logic           [      TOTAL_W-1:0] last_issue_row;
+  logic           [   PCD_GEOM_W-1:0] last_issue_column;
+  logic           [   PCD_GEOM_W-1:0] owner_column;
   // verilator lint_off UNUSEDSIGNAL
   place_t                             next_place;
   // verilator lint_on UNUSEDSIGNAL
@@ -261,6 +267,15 @@ module vhc_pcd_stencil_chk
   assign issue_place = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]];
   assign next_place_index = issued_pixels[QUEUE_ADDR_W-1:0] + 1'b1;
   assign next_place = place_queue[next_place_index];
+
+  // Find the last popped and issued pixels
+  assign last_pop_row = place_queue[popped_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
+  assign last_issue_row = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
+  assign last_issue_column = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].column;
+
+  // A first-row pixel in column c overwrites the entry that output (g - 2, c) reads last. In
+  // column 0 the output in column 1 must have issued too, because of the first-pixel register.
+  assign owner_column = (pop_place.column == '0) ? PCD_GEOM_W'(1) : pop_place.column;
 
   // The right neighbour of an issued pixel, if it was received, always arrived before the item
   // that released the issue
@@ -569,26 +584,36 @@ module vhc_pcd_stencil_chk
       && stencil_matrix_item.cp == expected_out.cp
       && (stencil_matrix_item.flags & ~SUBSTITUTED_MASK) == (expected_out.flags & ~SUBSTITUTED_MASK));
 
-  // Progress: a drain, a waiting header and the head move whenever credit allows
+  // Frame queue
+  frame_push_with_room :
+  assert property (@(posedge clk) disable iff (checks_off) frame_push |-> frame_room);
+
+  // Pops stay within two rows of the issues, which the slot distance relies on
+  pop_rows_ahead_bounded :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issued_pixels != '0 |-> last_pop_row - last_issue_row <= 2);
+
+  // Progress: a drain, a queued frame and the head move whenever credit allows
   drain_issues_with_credit :
   assert property (@(posedge clk) disable iff (checks_off) drain_active && credit_ok |-> issue);
 
   header_issues_with_credit :
   assert property (@(posedge clk) disable iff (checks_off)
-      header_pending && !drain_active && credit_ok |-> header_issue);
+      frame_header && !drain_active && credit_ok |-> header_issue);
 
   head_pops_when_free :
   assert property (@(posedge clk) disable iff (checks_off)
-      head_valid && !drain_active && !header_pending && credit_ok |-> head_pop);
+      head_valid && !drain_active && !frame_valid && credit_ok |-> head_pop);
 
   first_row_pops_without_drain :
   assert property (@(posedge clk) disable iff (checks_off)
-      head_valid && head_is_pixel && head.row_zero && !drain_active |-> head_pop);
+      head_valid && head_is_pixel && head.row_zero && !drain_active && !frame_valid |-> head_pop);
 
   first_row_waits_only_for_owner :
   assert property (@(posedge clk) disable iff (checks_off)
-      head_valid && head_is_pixel && head.row_zero && !head_pop |->
-      drain_upper && head.column >= PCD_GEOM_W'(issue_column));
+      head_valid && head_is_pixel && head.row_zero && !head_pop |-> issued_pixels != '0
+      && (pop_place.global_row - last_issue_row > 2
+      || (pop_place.global_row - last_issue_row == 2 && last_issue_column < owner_column)));
 
   drain_bounded :
   assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);
@@ -603,11 +628,19 @@ module vhc_pcd_stencil_chk
       head_valid && head_is_pixel && head.row_zero && !head_pop);
 
   header_waits_for_drain :
-  cover property (@(posedge clk) disable iff (checks_off) header_pending && drain_active);
+  cover property (@(posedge clk) disable iff (checks_off) frame_header && drain_active);
+
+  trailer_waits_for_drain :
+  cover property (@(posedge clk) disable iff (checks_off)
+      head_pop && head.kind == PCD_KIND_TRAILER && frame_push && drain_active);
+
+  first_row_passes_queued_frame :
+  cover property (@(posedge clk) disable iff (checks_off)
+      pop_pixel && head.row_zero && frame_valid);
 
   credit_exhausted :
   cover property (@(posedge clk) disable iff (checks_off)
-      credit_count == '0 && (drain_active || header_pending || head_valid));
+      credit_count == '0 && (drain_active || frame_valid || head_valid));
 
   fifo_deep :
   cover property (@(posedge clk) disable iff (checks_off) fifo_count >= FIFO_COUNT_W'(DEEP_FIFO));
