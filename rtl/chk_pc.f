@@ -1,4 +1,6 @@
 rtl/chk/vhc_ram_1r1w_chk.sv
+rtl/chk/vhc_apb_port_chk.sv
+rtl/chk/vhc_event_counters_chk.sv
 rtl/chk/vhc_pc_frame_chk.sv
 rtl/chk/vhc_pc_predict_chk.sv
 rtl/chk/vhc_pc_code_chk.sv
@@ -10,6 +12,8 @@ rtl/chk/vhc_pc_top_chk.sv
 rtl/chk/vhc_pc_cover_code.sv
 rtl/chk/vhc_pc_cover_frame.sv
 rtl/chk/vhc_pc_bind_common.sv
+rtl/chk/vhc_bind_apb_port.sv
+rtl/chk/vhc_bind_event_counters.sv
 rtl/chk/vhc_pc_bind_frame.sv
 rtl/chk/vhc_pc_bind_predict.sv
 rtl/chk/vhc_pc_bind_code.sv

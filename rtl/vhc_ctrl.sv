@@ -61,7 +61,7 @@ module vhc_ctrl
 
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned COUNT_INDEX_W = $clog2(EVENTS);
-  localparam int unsigned WORD_W = APB_ADDR_W - 2;
+  localparam events_t AMOUNT_MASK = '{missing: 1'b1, default: 1'b0};
 
   // Register map
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -153,18 +153,12 @@ module vhc_ctrl
     $error("vhc_ctrl: NUM_CONV must be even, 2 to 512");
   end
 
-  logic                                      apb_first_access;
   logic     [   APB_ADDR_W-1:0]              apb_addr;
-  logic                                      apb_error;
   logic                                      apb_write_ok;
   logic                                      apb_addr_hit;
   logic     [   APB_DATA_W-1:0]              apb_read_data;
 
-  logic                                      pready_s1;
-  logic                                      pslverr_s1;
-  logic     [   APB_DATA_W-1:0]              prdata_s1;
   logic                                      write_valid_s1;
-  logic     [       WORD_W-1:0]              write_word_s1;
   logic     [   APB_ADDR_W-1:0]              write_addr_s1;
   logic     [   APB_DATA_W-1:0]              write_data_s1;
 
@@ -188,18 +182,43 @@ module vhc_ctrl
 
   logic                                      counter_clear_valid;
   logic     [COUNT_INDEX_W-1:0]              counter_clear_index;
+  logic     [       EVENTS-1:0][ VIEW_W-1:0] counter_amounts;
   logic     [       EVENTS-1:0][COUNT_W-1:0] counter_counts;
 
-  logic     [              4:0]              unused_apb;
+  // Serve the APB4 access
+  // Every access completes in its second cycle, so no read waits for a response.
+  vhc_apb_port #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      // verilator lint_off PINCONNECTEMPTY
+      .request_valid       (),
+      // verilator lint_on PINCONNECTEMPTY
+      .request_addr        (apb_addr),
+      .request_write_accept(apb_write_ok),
+      .request_read_data   (apb_read_data),
+      .request_error       (!apb_addr_hit),
+      .request_wait        (1'b0),
+      .response_valid      (1'b0),
+      .response_read_data  ('0),
+      .response_error      (1'b0),
+      .write_valid         (write_valid_s1),
+      .write_addr          (write_addr_s1),
+      .write_data          (write_data_s1)
+  );
 
-  // Ignore the protection attributes and the byte offset
-  assign unused_apb = {pprot, paddr[1:0]};
-
-  // Decode the access in its first cycle
-  assign apb_first_access = psel && penable && !pready_s1;
-  assign apb_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
-  assign apb_error = !apb_addr_hit || (pwrite && pstrb != 4'hF);
-  assign apb_write_ok = apb_first_access && pwrite && !apb_error;
   assign write_tables = pwdata[TBL_BITS-1:0] & TABLE_EXISTS;
 
   // Status sources
@@ -275,46 +294,6 @@ module vhc_ctrl
       endcase
     end
   end
-
-  // Complete every access in its second cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready_s1  <= 1'b0;
-      pslverr_s1 <= 1'b0;
-    end else begin
-      pready_s1  <= apb_first_access;
-      pslverr_s1 <= apb_first_access && apb_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata_s1 <= '0;
-    end else if (apb_first_access) begin
-      prdata_s1 <= pwrite ? '0 : apb_read_data;
-    end
-  end
-
-  // Hold the write for its completing cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid_s1 <= 1'b0;
-    end else begin
-      write_valid_s1 <= apb_write_ok;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_word_s1 <= '0;
-      write_data_s1 <= '0;
-    end else if (apb_write_ok) begin
-      write_word_s1 <= paddr[APB_ADDR_W-1:2];
-      write_data_s1 <= pwdata;
-    end
-  end
-
-  assign write_addr_s1 = {write_word_s1, 2'b00};
 
   // Issue command pulses in the completing cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,20 +407,28 @@ module vhc_ctrl
       write_addr_s1[APB_ADDR_W-1:COUNT_BLOCK_LSB] == COUNT_BLOCK;
   assign counter_clear_index = write_addr_s1[COUNT_BLOCK_LSB-1:2];
 
-  vhc_ctrl_counters u_counters (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .event_pulse  (unit_ctrl_events),
-      .missing_count(ingest_ctrl_missing),
-      .clear_valid  (counter_clear_valid),
-      .clear_index  (counter_clear_index),
-      .counts       (counter_counts)
+  // Add the number of missing views, and one for every other event
+  always_comb begin
+    counter_amounts = '0;
+    counter_amounts[EVT_MISSING] = ingest_ctrl_missing;
+  end
+
+  vhc_event_counters #(
+      .NUM_COUNTERS(EVENTS),
+      .COUNT_W     (COUNT_W),
+      .AMOUNT_W    (VIEW_W),
+      .AMOUNT_MASK (AMOUNT_MASK)
+  ) u_counters (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .event_pulse (unit_ctrl_events),
+      .event_amount(counter_amounts),
+      .clear_valid (counter_clear_valid),
+      .clear_index (counter_clear_index),
+      .counts      (counter_counts)
   );
 
   // Outputs
-  assign prdata = prdata_s1;
-  assign pready = pready_s1;
-  assign pslverr = pslverr_s1;
   assign ctrl_cfg = cfg_q;
   assign ctrl_table_swap_valid = swap_valid_s1;
   assign ctrl_table_swap_tables = swap_tables_s1;

@@ -20,7 +20,8 @@ rtl/vhc_capture_ctrl.sv
 rtl/vhc_dark_capture.sv
 rtl/vhc_flat_capture.sv
 rtl/vhc_capture.sv
-rtl/vhc_ctrl_counters.sv
+rtl/vhc_apb_port.sv
+rtl/vhc_event_counters.sv
 rtl/vhc_ctrl.sv
 rtl/vhc_tracker_update.sv
 rtl/vhc_tracker.sv

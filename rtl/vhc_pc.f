@@ -10,5 +10,7 @@ rtl/vhc_pc_select.sv
 rtl/vhc_pc_code.sv
 rtl/vhc_pc_pack.sv
 rtl/vhc_pc_egress.sv
+rtl/vhc_apb_port.sv
+rtl/vhc_event_counters.sv
 rtl/vhc_pc_ctrl.sv
 rtl/vhc_pc_top.sv

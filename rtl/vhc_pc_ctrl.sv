@@ -41,9 +41,7 @@ module vhc_pc_ctrl
   localparam int unsigned COUNT_W_MIN = 8;
   localparam int unsigned COUNT_W_MAX = 32;
   localparam int unsigned COUNT_INDEX_W = $clog2(PC_NUM_EVENTS);
-  localparam int unsigned WORD_W = PC_APB_ADDR_W - 2;
   localparam int unsigned BUILD_COUNT_W_LSB = 16;
-  localparam logic [3:0] STRB_FULL = 4'hF;
 
   // COUNT_0 to COUNT_11 sit in a block of 16 words at 0x200
   localparam int unsigned COUNT_BLOCK_LSB = COUNT_INDEX_W + 2;
@@ -65,21 +63,15 @@ module vhc_pc_ctrl
     $error("vhc_pc_ctrl: the counter block must be aligned to its size");
   end
 
-  logic                                  apb_first_access;
   logic [PC_APB_ADDR_W-1:0]              apb_addr;
   logic                                  apb_addr_hit;
   logic                                  apb_row_len_refused;
   logic                                  apb_error;
-  logic                                  apb_write_ok;
   logic [PC_APB_DATA_W-1:0]              apb_read_data;
   logic                                  apb_count_hit;
   logic [COUNT_INDEX_W-1:0]              apb_count_index;
 
-  logic                                  pready_s1;
-  logic                                  pslverr_s1;
-  logic [PC_APB_DATA_W-1:0]              prdata_s1;
   logic                                  write_valid_s1;
-  logic [       WORD_W-1:0]              write_word_s1;
   logic [PC_APB_ADDR_W-1:0]              write_addr_s1;
   logic [PC_APB_DATA_W-1:0]              write_data_s1;
 
@@ -92,20 +84,45 @@ module vhc_pc_ctrl
   logic                                  irq_q;
   logic [PC_APB_DATA_W-1:0]              status_word;
 
-  logic [PC_NUM_EVENTS-1:0]              events_s1;
   logic                                  counter_clear_valid;
   logic [COUNT_INDEX_W-1:0]              counter_clear_index;
-  logic [PC_NUM_EVENTS-1:0]              counter_clear;
   logic [PC_NUM_EVENTS-1:0][COUNT_W-1:0] counter_counts;
 
-  logic [              4:0]              unused_apb;
+  // Serve the APB4 access
+  // Every access completes in its second cycle, so no read waits for a response.
+  vhc_apb_port #(
+      .ADDR_W(PC_APB_ADDR_W),
+      .DATA_W(PC_APB_DATA_W)
+  ) u_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      // verilator lint_off PINCONNECTEMPTY
+      .request_valid       (),
+      .request_write_accept(),
+      // verilator lint_on PINCONNECTEMPTY
+      .request_addr        (apb_addr),
+      .request_read_data   (apb_read_data),
+      .request_error       (apb_error),
+      .request_wait        (1'b0),
+      .response_valid      (1'b0),
+      .response_read_data  ('0),
+      .response_error      (1'b0),
+      .write_valid         (write_valid_s1),
+      .write_addr          (write_addr_s1),
+      .write_data          (write_data_s1)
+  );
 
-  // Ignore the protection attributes and the byte offset
-  assign unused_apb = {pprot, paddr[1:0]};
-
-  // Decode the access in its first cycle
-  assign apb_first_access = psel && penable && !pready_s1;
-  assign apb_addr = {paddr[PC_APB_ADDR_W-1:2], 2'b00};
+  // Find the counter block
   assign apb_count_index = apb_addr[COUNT_BLOCK_LSB-1:2];
   assign apb_count_hit = apb_addr[PC_APB_ADDR_W-1:COUNT_BLOCK_LSB] == COUNT_BLOCK
       && apb_count_index < COUNT_INDEX_W'(PC_NUM_EVENTS);
@@ -114,8 +131,7 @@ module vhc_pc_ctrl
   assign apb_row_len_refused = pwrite && apb_addr == PC_REG_ROW_LEN
       && (pwdata < PC_ROW_LEN_MIN || pwdata > MAX_ROW_LEN);
 
-  assign apb_error = !apb_addr_hit || (pwrite && pstrb != STRB_FULL) || apb_row_len_refused;
-  assign apb_write_ok = apb_first_access && pwrite && !apb_error;
+  assign apb_error = !apb_addr_hit || apb_row_len_refused;
 
   // Status sources
   always_comb begin
@@ -148,46 +164,6 @@ module vhc_pc_ctrl
       endcase
     end
   end
-
-  // Complete every access in its second cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready_s1  <= 1'b0;
-      pslverr_s1 <= 1'b0;
-    end else begin
-      pready_s1  <= apb_first_access;
-      pslverr_s1 <= apb_first_access && apb_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata_s1 <= '0;
-    end else if (apb_first_access) begin
-      prdata_s1 <= pwrite ? '0 : apb_read_data;
-    end
-  end
-
-  // Hold the write for its completing cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid_s1 <= 1'b0;
-    end else begin
-      write_valid_s1 <= apb_write_ok;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_word_s1 <= '0;
-      write_data_s1 <= '0;
-    end else if (apb_write_ok) begin
-      write_word_s1 <= paddr[PC_APB_ADDR_W-1:2];
-      write_data_s1 <= pwdata;
-    end
-  end
-
-  assign write_addr_s1 = {write_word_s1, 2'b00};
 
   // Write the view settings in the completing cycle
   // A header accepted in that same cycle still sees the old values.
@@ -238,49 +214,25 @@ module vhc_pc_ctrl
     end
   end
 
-  // Decode the clearing write
+  // Count events
   assign counter_clear_valid = write_valid_s1
       && write_addr_s1[PC_APB_ADDR_W-1:COUNT_BLOCK_LSB] == COUNT_BLOCK;
   assign counter_clear_index = write_addr_s1[COUNT_BLOCK_LSB-1:2];
 
-  always_comb begin
-    for (int i = 0; i < PC_NUM_EVENTS; i++) begin
-      counter_clear[i] = counter_clear_valid && counter_clear_index == COUNT_INDEX_W'(i);
-    end
-  end
-
-  // Register the events ahead of the counter adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      events_s1 <= '0;
-    end else begin
-      events_s1 <= unit_ctrl_events;
-    end
-  end
-
-  // Count and saturate
-  // A clear drops the registered event of the cycle before the write, so an event that arrives
-  // in the cycle of the clearing write is the first one counted after it.
-  for (genvar i = 0; i < PC_NUM_EVENTS; i++) begin : g_count
-    logic [COUNT_W-1:0] count_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q <= '0;
-      end else if (counter_clear[i]) begin
-        count_q <= '0;
-      end else if (events_s1[i] && !(&count_q)) begin
-        count_q <= count_q + 1'b1;
-      end
-    end
-
-    assign counter_counts[i] = count_q;
-  end
+  vhc_event_counters #(
+      .NUM_COUNTERS(PC_NUM_EVENTS),
+      .COUNT_W     (COUNT_W)
+  ) u_counters (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .event_pulse (unit_ctrl_events),
+      .event_amount('0),
+      .clear_valid (counter_clear_valid),
+      .clear_index (counter_clear_index),
+      .counts      (counter_counts)
+  );
 
   // Outputs
-  assign prdata = prdata_s1;
-  assign pready = pready_s1;
-  assign pslverr = pslverr_s1;
   assign irq = irq_q;
   assign ctrl_frame_enable = enable_q;
   assign ctrl_frame_force_raw = force_raw_q;

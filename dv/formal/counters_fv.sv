@@ -15,7 +15,9 @@ module counters_fv
 );
 
   localparam logic [COUNT_W-1:0] FULL = '1;
+  localparam events_t AMOUNT_MASK = '{missing: 1'b1, default: 1'b0};
 
+  logic [ EVENTS-1:0][ VIEW_W-1:0] amounts;
   logic [ EVENTS-1:0][COUNT_W-1:0] counts;
   logic                            reset_done = 1'b0;
   logic [        1:0]              active;
@@ -27,14 +29,25 @@ module counters_fv
   logic [INDEX_W-1:0]              clear_index_q;
   logic [ EVENTS-1:0][COUNT_W-1:0] counts_q;
 
-  vhc_ctrl_counters u_counters (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .event_pulse  (event_pulse),
-      .missing_count(missing_count),
-      .clear_valid  (clear_valid),
-      .clear_index  (clear_index),
-      .counts       (counts)
+  // Build the bank as the register block does, with MISSING adding its count
+  always_comb begin
+    amounts = '0;
+    amounts[EVT_MISSING] = missing_count;
+  end
+
+  vhc_event_counters #(
+      .NUM_COUNTERS(EVENTS),
+      .COUNT_W     (COUNT_W),
+      .AMOUNT_W    (VIEW_W),
+      .AMOUNT_MASK (AMOUNT_MASK)
+  ) u_counters (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .event_pulse (event_pulse),
+      .event_amount(amounts),
+      .clear_valid (clear_valid),
+      .clear_index (clear_index),
+      .counts      (counts)
   );
 
   // Start in reset, then reset at any time
