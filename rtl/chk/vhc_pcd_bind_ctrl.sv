@@ -1,0 +1,42 @@
+// Bind photon-counting register block checker
+
+bind vhc_pcd_ctrl vhc_pcd_ctrl_chk #(
+    .MAX_ROW_LEN(MAX_ROW_LEN),
+    .MAX_PIXELS (MAX_PIXELS),
+    .COUNT_W    (COUNT_W)
+) u_vhc_pcd_ctrl_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .psel                     (psel),
+    .penable                  (penable),
+    .pwrite                   (pwrite),
+    .paddr                    (paddr),
+    .pwdata                   (pwdata),
+    .pstrb                    (pstrb),
+    .prdata                   (prdata),
+    .pready                   (pready),
+    .pslverr                  (pslverr),
+    .irq                      (irq),
+    .ctrl_ingest_enable       (ctrl_ingest_enable),
+    .ctrl_ingest_row_len      (ctrl_ingest_row_len),
+    .ctrl_ingest_num_rows     (ctrl_ingest_num_rows),
+    .ctrl_ingest_rate_scale   (ctrl_ingest_rate_scale),
+    .ctrl_table_request_valid (ctrl_table_request_valid),
+    .ctrl_table_request       (ctrl_table_request),
+    .table_ctrl_response_valid(table_ctrl_response_valid),
+    .table_ctrl_rdata         (table_ctrl_rdata),
+    .table_ctrl_error         (table_ctrl_error),
+    .ingest_ctrl_view_open    (ingest_ctrl_view_open),
+    .ingest_ctrl_idle         (ingest_ctrl_idle),
+    .table_ctrl_swap_pending  (table_ctrl_swap_pending),
+    .table_ctrl_shadow_busy   (table_ctrl_shadow_busy),
+    .table_ctrl_active_valid  (table_ctrl_active_valid),
+    .table_ctrl_shadow_valid  (table_ctrl_shadow_valid),
+    .table_ctrl_active_set    (table_ctrl_active_set),
+    .table_ctrl_empty         (table_ctrl_empty),
+    .egress_ctrl_empty        (egress_ctrl_empty),
+    .events                   (events),
+    .irq_status               (irq_status_q),
+    .irq_enable               (irq_enable_q),
+    .counter_counts           (counter_counts)
+);
