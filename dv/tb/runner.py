@@ -90,7 +90,9 @@ class SimConfig:
 
     A top-level configuration takes build (se or de) and num_conv and reads rtl/vhc_<build>.f.
     The projection compressor is the build pc: it reads rtl/vhc_pc.f with top vhc_pc_top and the
-    checkers of rtl/chk_pc.f, and takes no num_conv.
+    checkers of rtl/chk_pc.f, and takes no num_conv. The photon-counting engine is the build pcd
+    in the same way: rtl/vhc_pcd.f, top vhc_pcd_top, checkers rtl/chk_pcd.f, and the parameters
+    MAX_ROW_LEN, MAX_PIXELS and COUNT_W.
     A unit configuration names its top and its RTL files (relative to rtl/) instead, and can
     name the checker files (relative to rtl/chk/) it needs in place of the whole rtl/chk.f.
     """
@@ -111,16 +113,21 @@ class SimConfig:
         return self.build == "pc"
 
     @property
+    def companion(self) -> bool:
+        """A companion block (pc or pcd): its own top, checkers and parameters, no num_conv."""
+        return self.build in ("pc", "pcd")
+
+    @property
     def toplevel(self) -> str:
         if self.top:
             return self.top
-        return "vhc_pc_top" if self.compressor else f"vhc_{self.build}"
+        return f"vhc_{self.build}_top" if self.companion else f"vhc_{self.build}"
 
     @property
     def config_name(self) -> str:
         if self.name:
             return self.name
-        if self.compressor:
+        if self.companion:
             parts = [self.build] + [f"{key}{value}".lower() for key, value in sorted(self.parameters.items())]
         else:
             parts = [self.build, f"c{self.num_conv}"]
@@ -131,7 +138,7 @@ class SimConfig:
 
     def all_parameters(self) -> dict[str, object]:
         params = dict(self.parameters)
-        if self.rtl_files is None and not self.compressor:
+        if self.rtl_files is None and not self.companion:
             params.setdefault("NUM_CONV", self.num_conv)
         return params
 
@@ -143,7 +150,7 @@ class SimConfig:
         if isinstance(self.checkers, tuple):
             checkers = [rtl_dir() / "chk" / name for name in self.checkers]
         elif self.checkers:
-            checkers = read_filelist(rtl_dir() / ("chk_pc.f" if self.compressor else "chk.f"))
+            checkers = read_filelist(rtl_dir() / (f"chk_{self.build}.f" if self.companion else "chk.f"))
         else:
             checkers = []
         testbench = [REPO_DIR / name for name in self.tb_files]
