@@ -2,7 +2,7 @@
 
 PYTHON ?= python3
 BUILDS ?= se de
-CHECK_BUILDS ?= $(BUILDS) pc
+CHECK_BUILDS ?= $(BUILDS) pc pcd
 ELAB_NUM_CONV ?= 4 512
 ELAB_MAX_ROW_LEN ?= 256 4095
 TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)

@@ -48,8 +48,9 @@ UNREACHABLE_COVERS = {
 }
 
 # Each block must reach the target on its own; shared library modules count with the engine
-BLOCKS = (("calibration engine", lambda name: not name.startswith("vhc_pc_")),
-          ("projection compressor", lambda name: name.startswith("vhc_pc_")))
+BLOCKS = (("calibration engine", lambda name: not name.startswith(("vhc_pc_", "vhc_pcd_"))),
+          ("projection compressor", lambda name: name.startswith("vhc_pc_")),
+          ("photon-counting engine", lambda name: name.startswith("vhc_pcd_")))
 
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")

@@ -60,13 +60,20 @@ if ! command -v yosys > /dev/null; then
   exit 1
 fi
 
-# Elaborate a list given as FILELIST TOP [NAME=VALUE...], or every build at each NUM_CONV, and
-# the compressor at each MAX_ROW_LEN
+# Elaborate a list given as FILELIST TOP [NAME=VALUE...], or every build at each NUM_CONV, the
+# compressor at each MAX_ROW_LEN, and the photon-counting engine at its default and smallest sizes
 failures=()
 if [[ $# -ge 2 ]]; then
   elab_one "$@" || failures+=("$*")
 else
-  for build in ${VHC_BUILDS:-se de pc}; do
+  for build in ${VHC_BUILDS:-se de pc pcd}; do
+    if [[ $build == pcd ]]; then
+      for sizes in "MAX_ROW_LEN=512 MAX_PIXELS=16384" "MAX_ROW_LEN=16 MAX_PIXELS=256"; do
+        # shellcheck disable=SC2086
+        elab_one rtl/vhc_pcd.f vhc_pcd_top $sizes || failures+=("vhc_pcd_top $sizes")
+      done
+      continue
+    fi
     if [[ $build == pc ]]; then
       for max_row_len in ${VHC_ELAB_MAX_ROW_LEN:-256 4095}; do
         elab_one rtl/vhc_pc.f vhc_pc_top "MAX_ROW_LEN=$max_row_len" ||

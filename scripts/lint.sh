@@ -12,6 +12,8 @@ checkers_for() {
     echo "$VHC_LINT_CHECKERS"
   elif [[ $1 == rtl/vhc_pc.f ]]; then
     echo rtl/chk_pc.f
+  elif [[ $1 == rtl/vhc_pcd.f ]]; then
+    echo rtl/chk_pcd.f
   else
     echo rtl/chk.f
   fi
@@ -88,9 +90,12 @@ done
 if [[ $# -ge 2 ]]; then
   lint_list "$@"
 else
-  for build in ${VHC_BUILDS:-se de pc}; do
+  for build in ${VHC_BUILDS:-se de pc pcd}; do
     if [[ $build == pc ]]; then
       lint_list rtl/vhc_pc.f vhc_pc_top
+    elif [[ $build == pcd ]]; then
+      lint_list rtl/vhc_pcd.f vhc_pcd_top
+      lint_list rtl/vhc_pcd.f vhc_pcd_top -GMAX_ROW_LEN=16 -GMAX_PIXELS=256
     else
       lint_list "rtl/vhc_$build.f" "vhc_$build"
     fi

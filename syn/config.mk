@@ -21,6 +21,12 @@ export PLATFORM = asap7
 ifeq ($(VHC_BUILD),pc)
 # The projection compressor has its own top and no converter count
 export DESIGN_NAME = vhc_pc_top
+else ifeq ($(VHC_BUILD),pcd)
+# The photon-counting engine has its own top, sized by its row and pixel limits
+VHC_MAX_ROW_LEN ?= 512
+VHC_MAX_PIXELS ?= 16384
+export DESIGN_NAME = vhc_pcd_top
+export VERILOG_TOP_PARAMS = MAX_ROW_LEN $(VHC_MAX_ROW_LEN) MAX_PIXELS $(VHC_MAX_PIXELS)
 else ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_$(VHC_BUILD)
 export VERILOG_TOP_PARAMS = NUM_CONV $(VHC_NUM_CONV)

@@ -3,7 +3,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 se|de [flow variable=value ...]" >&2
+  echo "usage: $0 se|de|pc|pcd [flow variable=value ...]" >&2
   exit 1
 fi
 build=$1
