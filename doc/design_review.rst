@@ -295,3 +295,86 @@ below checks each packet word for word against the model's encoder.
        3,000 cycles under white noise at the full rate, latency measured for every
        trailer taken after a stall ends): 78 cycles at worst, and 120 with the earlier
        cap.
+
+Photon-counting correction engine
+---------------------------------
+
+The engine's plan was read against the requirements in the same way before its
+specification was written, across ordinary operation, limits, mode changes and budgets.
+Row PCD6 came from working the specification's error bound through the formats of the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 30 25
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PCD1
+     - With one-port row slots, output (r - 1, 0) needs the centre row's first pixel
+       while the same slot is written with that row's last pixel at the full rate. After
+       a short view the drain reads the slot that the next view's first row may already
+       write. A stale centre or a lost access follows.
+     - high
+     - Each slot is a 1R1W RAM, and no schedule needs two reads or two writes of one
+       slot in a cycle. The first pixel of each row is kept in a register, and a pixel
+       is written only after the last output that reads its entry has been issued.
+     - ``test_pcd_stencil.py`` (every ``ROW_LEN`` from 2 to the bench's maximum at the
+       full rate, and short views ending at columns 0, 1, ``ROW_LEN``/2 and
+       ``ROW_LEN`` - 1 followed at once by a full view), ``test_pcd_stream.py``:
+       ``test_pcd_stream_short_views``, and the slot-ownership assertions of the
+       stencil's checker in every test.
+   * - PCD2
+     - With C' rounded to 2 fraction bits before the matrix, M = I, K = 0, k = 1.000107
+       and C0 = 1,000 give a result 1.7 output LSB from float64, and coefficients near 2
+       give about 80 LSB.
+     - high
+     - C', the repair mean and S keep their fraction bits and y is rounded once. The
+       multiplies are 16 x 30 and 16 x 32 bits, each over two stages.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_random_tables`` and
+       ``test_pcd_stream_flux_sweep`` (float64 error reported, worst 0.538 LSB), and the
+       model's bound check over coefficients of -2 and 2 in
+       ``test_pcd_model_selfcheck.py``.
+   * - PCD3
+     - The repair hold released an item only when the next one arrived, so a trailer in
+       the hold waited for the next view's header. The last row never drained after an
+       idle link and the last view of a scan hung.
+     - high
+     - Only pixels wait for the next item. A header or trailer leaves the hold in the
+       next cycle.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_idle_after_view`` (a view followed by a
+       long idle link leaves whole, within the latency bound), and the repair checker's
+       release assertions.
+   * - PCD4
+     - A link limit of bursts of 1,024 beats at 80% per view allowed 16 bursts separated
+       by single idle cycles. The output backlog grew by 0.1 beat a cycle for 16,000
+       cycles and input ready fell.
+     - high
+     - The link envelope is a window bound of 0.8 W + 256 beats in any W cycles, and the
+       output FIFO holds 512 beats. The specification gives the backlog arithmetic.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_throughput`` (the worst envelope with
+       10% random output stalls at ``MAX_ROW_LEN`` 512: input ready high in every cycle,
+       every view out).
+   * - PCD5
+     - A table write accepted while a swap was pending could land in the set that became
+       active at that header. A swap back to a busy shadow (``NUM_ROWS`` 1 makes views
+       short) left two sets draining under one busy flag.
+     - high
+     - Table writes and readback are refused while the shadow is busy or a swap is
+       pending, and a swap is refused while the shadow is busy, so at most one set
+       drains at a time.
+     - ``test_pcd_tables.py``: ``test_table_write_meets_swap``,
+       ``test_swap_while_shadow_busy`` and ``test_swap_meets_header``, and the table
+       checker's assertion that no set named by an item in flight is written.
+   * - PCD6
+     - With C' at 10 fraction bits and the repair mean at the same precision, a repaired
+       pixel whose neighbours are also repaired, with every coefficient near 2, can be
+       1.125 output LSB from float64, because the mean adds a second rounding.
+     - medium
+     - C', the repair mean and S keep 11 fraction bits, which bounds the error at 0.8125
+       LSB. C' is 29 bits and S 31 bits.
+     - The specification's Accuracy section, the model's bound check in
+       ``test_pcd_model_selfcheck.py``, and the float64 comparison of every stream test.

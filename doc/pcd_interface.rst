@@ -367,7 +367,10 @@ Request                                                Refused (``pslverr``, eve
 =====================================================  ====================================
 
 A refused request changes nothing. A second ``SWAP`` while one is pending is accepted and
-changes nothing.
+changes nothing, and a write of 0 to ``SWAP`` is never refused and changes nothing. An
+access to the table group takes effect, and is refused or not, in the cycle in which it
+completes (``pready`` high), and the meeting rules below count that cycle as the cycle of
+the access.
 
 Table port
 ~~~~~~~~~~
@@ -388,10 +391,12 @@ TABLE_SEL  Table        Words               Word a
                                             a = 16 + 4 b + i, bits 15:0
 =========  ===========  ==================  =================================================
 
-A curve segment is stored whole. Writes to curve words are collected, and a write to a
-word with a mod 8 = 7 stores the segment a >> 3 with the last value written to each of
-its eight words since reset (0 for a word never written). Software therefore writes the
-eight words of a segment in order. A curve read returns the stored segment's word.
+A curve segment is stored whole. Writes to curve words are collected in one staging
+register of seven words, indexed by a mod 8, whatever segment they were written for. A
+write to a word with a mod 8 = 7 stores the segment a >> 3 from the staging register and
+the written value. A staging word never written since reset is 0. Software therefore
+writes the eight words of a segment in order. A curve read returns the stored segment's
+word and leaves the staging register as it is.
 
 Registers
 ---------
@@ -431,8 +436,10 @@ Offset   Name              Type  Fields                                         
 
 A write of ``ROW_LEN`` outside 2 to ``MAX_ROW_LEN``, of ``NUM_ROWS`` below 1, or of either
 that makes ``ROW_LEN`` x ``NUM_ROWS`` larger than ``MAX_PIXELS``, is refused, and so is a
-write of 3 to ``TABLE_SEL``. Bits 31:16 of a written ``ROW_LEN`` or ``NUM_ROWS`` take
-part in the check. ``RATE_SCALE`` bits 31:16 are ignored.
+write to ``TABLE_SEL`` whose bits 1:0 are 3, whatever its other bits. Bits 31:16 of a
+written ``ROW_LEN`` or ``NUM_ROWS`` take part in the check. ``RATE_SCALE`` bits 31:16 are
+ignored. A write with a partial ``pstrb`` is
+refused at every address, read-only ones included.
 
 ==============  ===========================================================================
 STATUS bit      Meaning

@@ -153,8 +153,17 @@ Input delay, max     416.6 ps   20% of the period
 Input delay, min     272 ps     240 ps insertion delay plus 32 ps, the fastest
                                 clock-to-output of a flop at BC (``DFFHQNx1``)
 Output delay, max    416.6 ps   20% of the period
-Output delay, min    -240 ps    minus the insertion delay
+Output delay, min    -300 ps    minus the insertion delay and a 60 ps hold margin
 ===================  =========  ===================================================
+
+The output hold margin is there because the flow's last hold repair follows global
+routing, where the estimated clock tree came out 23.5 ps (``vhc_egress``) to 51 ps (the
+compressor) slower than the extracted one, and only outputs lose by that, since their
+capturing clock is outside the design. Sign-off timing uses the same constraint. The
+flow's own ``HOLD_SLACK_MARGIN`` is back at its default, because it applies to every
+endpoint and stopped clock tree synthesis at the resizer's buffer limit at 60 ps.
+``DFFHQx4`` is on the don't-use list of every design, because synthesis otherwise maps
+every flop without reset to it for its true Q output, and the resizer cannot replace it.
 
 Layout results
 --------------

@@ -15,7 +15,9 @@ corruption or hang is known.
 It ships in two builds from one RTL: SE (`vhc_se`, one table set) and DE (`vhc_de`, two
 sets selected per view by the kV tag, for fast kV switching). Its first companion block,
 the projection compressor (`vhc_pc_top`), compresses the engine's output without loss for
-the slip-ring link and is described in its own section below.
+the slip-ring link. The second, the photon-counting correction engine (`vhc_pcd_top`),
+corrects a photon-counting detector's threshold counts for pile-up and charge sharing.
+Each companion block is usable alone and is described in its own section below.
 
 ```
  AXIS in ─> vhc_ingest ─> input FIFO ─> vhc_correct ─> vhc_badchan ─> vhc_egress ─> AXIS out
@@ -41,6 +43,8 @@ the slip-ring link and is described in its own section below.
 - `include/vhc_regs.h`: the register header for software.
 - `doc/pc_interface.rst`, `doc/pc_architecture.rst` and `include/vhc_pc_regs.h`: the
   same for the projection compressor (below).
+- `doc/pcd_interface.rst`, `doc/pcd_architecture.rst` and `include/vhc_pcd_regs.h`: the
+  same for the photon-counting correction engine (below).
 
 ## Features
 
@@ -74,14 +78,14 @@ make lint test elab coverage mutants formal
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the compressor, with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
-| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. The engine's top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. The compressor's tests (`test_pc_*.py`, `dv/units/pc_*`) run at its default `MAX_ROW_LEN` of 256, and at 4,095 and 128 where a test needs it. Set `VHC_COVERAGE=0` for faster local runs. |
-| `make elab` | Yosys reads both builds at 4 and 512 converters, and the compressor with `MAX_ROW_LEN` 256 and 4,095, and fails on any latch, combinational loop, undriven or multiply driven net. |
-| `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file, in total and per block, and fails when the engine or the compressor is below 90% of its lines or branches, or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
+| `make lint` | Verilator `-Wall` and slang on both builds, on the compressor and on the photon-counting engine (at its default and smallest sizes), with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
+| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. The engine's top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. The compressor's tests (`test_pc_*.py`, `dv/units/pc_*`) run at its default `MAX_ROW_LEN` of 256, and at 4,095 and 128 where a test needs it. The photon-counting engine's tests (`test_pcd_*.py`, `dv/units/pcd_*`) run at `MAX_ROW_LEN` 16 and `MAX_PIXELS` 256, and the throughput and latency tests at the default 512 and 16,384. Set `VHC_COVERAGE=0` for faster local runs. |
+| `make elab` | Yosys reads both builds at 4 and 512 converters, the compressor with `MAX_ROW_LEN` 256 and 4,095, and the photon-counting engine at 512/16,384 and 16/256, and fails on any latch, combinational loop, undriven or multiply driven net. |
+| `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file, in total and per block, and fails when the engine, the compressor or the photon-counting engine is below 90% of its lines or branches, or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
 | `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. Only a failing test or the testbench's cycle watchdog counts as a kill. |
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
-| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor. Not part of CI. |
+| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor, and `make synth BUILDS=pcd` for the photon-counting engine at its default sizes. Not part of CI. |
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
@@ -333,3 +337,89 @@ to `pc_stream_results.json` in its run folder.
   specification shows why). Decoders accept it, and the option coverage leaves it out.
 - The register block repeats the calibration engine's APB logic instead of sharing a
   module, so that the compressor depends on no unit of the engine.
+
+## Photon-counting correction engine
+
+The photon-counting correction engine (`vhc_pcd_top`) serves a photon-counting detector
+whose pixels count photons above four energy thresholds. It corrects the four counts of
+one pixel per clock at 480 MHz: each count is scaled by a pile-up factor read from a
+per-threshold rate curve, invalid pixels are replaced from their row neighbours, and two
+4x4 matrices applied to the pixel and to the sum of its four neighbours undo charge
+sharing. Software computes every table from calibration scans and loads it through the
+register port, and the block never divides. It is usable alone: it has its own file list
+(`rtl/vhc_pcd.f`, checkers in `rtl/chk_pcd.f`), specification, registers and tests, and
+shares only library modules (RAM wrappers, FIFO, two-stage multiplier, CRC step, reset
+synchronizer, APB port and counter bank) with the other two blocks.
+
+Version 1.0 release candidate. It is not released as 1.0 because its closure (mutants,
+layout and the gate-level run) is not done. Every feature below is built and tested.
+
+```
+ AXIS in ─> ingest ─> pileup ─> repair ─> stencil ─> matrix ─> egress ─> AXIS out
+ (64b)      framing,  rate u,   invalid   FIFO,      M C' -    FIFO      (128b)
+            CRC-32,   curves,   pixels    3 row      K S,      (512)
+            checks    C x k     from row  slots,     round,
+              ▲                 neighbours sums      saturate    │
+              └─ credit A (stencil FIFO) ──┘ ▲ └─ credit B ──────┘
+ APB4 ─> vhc_pcd_ctrl: registers, counters, interrupt
+         vhc_pcd_table: pixel table, curves, coefficients, two sets, swap at a header
+```
+
+Documents: `doc/pcd_interface.rst` (ports, beat formats, every arithmetic step, the
+accuracy bound, flow control, table sets, registers, events and meetings),
+`doc/pcd_architecture.rst` (units, items, stencil schedule, credits, storage) and
+`include/vhc_pcd_regs.h` (register header).
+
+Features:
+- 64-bit AXI4-Stream input of views (header, pixels of four 16-bit counts in raster
+  order, trailer with a CRC-32) and a 128-bit AXI4-Stream output with one beat per input
+  beat: four signed 24-bit corrected counts with 4 fraction bits, the raw C0 and 16 flag
+  bits per pixel, and header and trailer beats with the view's geometry, table set and
+  status.
+- Framing with CRC-32, view-number gaps on good-CRC views, short, long and unterminated
+  views, orphans, and views taken whole or dropped whole by the enable bit at a header.
+- Pile-up correction from a per-pixel dead time and four rate curves of 256 interpolated
+  segments, with the rate index formed from C0 without a divider.
+- Repair of bad, saturated, out-of-order and out-of-range pixels from their valid row
+  neighbours, released by the next item so that gaps never release a pixel early and
+  an idle link never holds one.
+- Charge-sharing correction y = M C' - K S with missing neighbours substituted, 32
+  multiplies each over two stages, one rounding and saturation.
+- Two table sets, uploads and readback of the shadow set through the register port, and
+  swaps taken at a header, refused while the shadow set is still in use.
+- `ROW_LEN` from 2 to `MAX_ROW_LEN` and `NUM_ROWS` from 1, with `ROW_LEN` x `NUM_ROWS` up
+  to `MAX_PIXELS`, taken per view. `MAX_ROW_LEN` (default 512) and `MAX_PIXELS` (default
+  16,384) size the row slots and the pixel table.
+- APB4 registers, 18 saturating event counters (width `COUNT_W`) with interrupt status
+  and one level interrupt.
+
+### Measured results
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Correction | bit-exact to the model, within 1 output LSB of float64 | every output beat of every test equal to the model; worst 0.538 LSB from float64 (random tables and coefficients, flux sweep past the out-of-range point, repairs); the specification's bound is 0.8125 LSB | `make test` (`test_pcd_stream.py`) |
+| Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle over 33,026 beats at 512/16,384 (output ready low in 10.0% of cycles); missed for a short view followed by a view shorter than a row (known issues) | `make test` (`test_pcd_stream.py`, throughput) |
+| Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
+| Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
+| Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, measured on the block's tests alone | `make coverage` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +85.3 ps before placement, data pins only; 233,320 standard cells (24,709 sequential) and 57 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 44 fakeregfile_128x64, 3 fakeregfile_64x64), 75,318 um^2 | `make synth BUILDS=pcd` |
+
+Proofs of the block's properties are listed in the sign-off page with their depths.
+
+### Known issues
+
+- A view whose last row is short, followed by a view shorter than one row and then a
+  full view, needs more values than the three row slots hold at the short view's
+  trailer. The full view's first row then waits for the drain, and input ready falls for
+  214 cycles at `MAX_ROW_LEN` 512 under the worst link envelope
+  (`test_pcd_stream_throughput_tiny_views`, kept as an expected failure). A fourth slot
+  would remove it for one such pair but not for two in a row.
+- The register block shows a forwarded table write to the APB port as a held read,
+  because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
+  write from the forwarded request. A held-write option in the port would remove this.
+- The block is 233,320 standard cells at its default sizes, over the 40,000 of a whole
+  layout here, so its layout must run at reduced `MAX_PIXELS` and `MAX_ROW_LEN`. Each
+  row slot entry is 148 bits, three macro lanes, because the centre's flags and raw C0
+  are stored with its C'.
+- Mutants, layout and the gate-level run of the block have not been done, and its
+  checkers' cover properties are not yet counted by `make coverage`.
