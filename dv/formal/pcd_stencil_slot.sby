@@ -1,0 +1,33 @@
+[options]
+mode bmc
+# The stencil alone with MAX_ROW_LEN 8. Its input FIFO is cut loose and its head offers
+# well-framed views of any ROW_LEN and NUM_ROWS, short and empty views included, after any gap.
+# Credit B is cut loose, so issues stall in any cycle. Bounded at depth 14 from reset, in which
+# up to eleven items pop (two small views, or a drain meeting the next view's first row),
+# because each step past it takes minutes: every pixel is written to its own row slot entry and
+# first pixel register, every read of an issued pixel finds the above and right neighbours it
+# needs (no entry is overwritten before its last read), and no slot is read and written at one
+# entry in a cycle.
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL vhc_pcd_pkg.sv vhc_pcd_stencil_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv vhc_pcd_stencil_window.sv vhc_pcd_stencil.sv pcd_stencil_fv.sv --top pcd_stencil_fv
+prep -top pcd_stencil_fv
+flatten
+cutpoint w:u_stencil.head_valid w:u_stencil.head_bits
+cutpoint c:*credit_count* t:*dff* %i
+opt -full
+opt_mem
+opt_clean
+
+[files]
+../../rtl/vhc_pcd_pkg.sv
+../../rtl/vhc_pcd_stencil_pkg.sv
+../../rtl/vhc_ram_1r1w.sv
+../../rtl/vhc_fifo.sv
+../../rtl/vhc_pcd_stencil_window.sv
+../../rtl/vhc_pcd_stencil.sv
+pcd_stencil_fv.sv

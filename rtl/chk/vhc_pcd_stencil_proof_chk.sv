@@ -1,0 +1,320 @@
+// Photon-counting stencil slot ownership and order proof checker
+
+module vhc_pcd_stencil_proof_chk
+  import vhc_pcd_pkg::*;
+  import vhc_pcd_stencil_pkg::*;
+#(
+    parameter  int unsigned MAX_ROW_LEN = 512,
+    localparam int unsigned COLUMN_W    = $clog2(MAX_ROW_LEN)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               head_pop,
+    // Only the kind, column and frame of the head are read
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_entry_t head,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic [PCD_ROW_SLOTS-1:0]               slot_read_s1,
+    input logic [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1,
+    input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
+    input logic [     COLUMN_W-1:0]               write_column_s1,
+    input logic                                   first_write_s1,
+    input logic                                   first_parity_s1,
+
+    input logic               issue_valid_s1,
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_issue_t issue_item_s1,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic               issue_valid_s3,
+    // verilator lint_off UNUSEDSIGNAL
+    input pcd_stencil_issue_t issue_item_s3
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // Items between pop and issue are bounded by two rows, the frames queued and the pipeline
+  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 64);
+  localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned TOTAL_W = 32;
+
+  // Pixel tag: the row numbered across views, then the column
+  typedef struct packed {
+    logic [TOTAL_W-1:0]  row;
+    logic [COLUMN_W-1:0] column;
+  } tag_t;
+
+  // Popped item as the issue must show it
+  typedef struct packed {
+    pcd_kind_e             kind;
+    logic [PCD_GEOM_W-1:0] row;
+    logic [PCD_GEOM_W-1:0] column;
+    logic [PCD_GEOM_W-1:0] index;
+    tag_t                  tag;
+    logic [PCD_GEOM_W-1:0] row_len;
+    logic [PCD_GEOM_W-1:0] num_rows;
+  } popped_t;
+
+  // Arm after the second clock edge in reset
+  // Simulation starts from random state, and a flop whose reset was already low at time
+  // zero only resets at the first clock edge, so nothing is checked before the edge after it.
+  logic reset_armed;
+  logic reset_seen;
+  logic checks_off;
+
+  initial reset_armed = 1'b0;
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_armed <= 1'b1;
+      reset_seen  <= reset_armed;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen;
+
+  logic                        pop_pixel;
+  logic                        pop_header;
+  logic                        pop_row_start;
+  // Only the geometry of a popped frame is kept
+  // verilator lint_off UNUSEDSIGNAL
+  pcd_frame_t                  head_frame;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [   TOTAL_W-1:0] pop_row_tag;
+  logic       [PCD_SLOT_W-1:0] pop_slot;
+  logic       [PCD_GEOM_W-1:0] pop_row;
+  logic       [PCD_GEOM_W-1:0] pop_index;
+  tag_t                        pop_tag;
+  popped_t                     popped;
+  logic                        written;
+  tag_t                        written_tag;
+  logic       [PCD_SLOT_W-1:0] written_slot;
+  tag_t                        entry_tag     [PCD_ROW_SLOTS] [MAX_ROW_LEN];
+  logic                        entry_known   [PCD_ROW_SLOTS] [MAX_ROW_LEN];
+  tag_t                        first_tag     [            2];
+  logic       [   TOTAL_W-1:0] popped_total;
+  logic       [   TOTAL_W-1:0] issued_total;
+  popped_t                     popped_queue  [  QUEUE_DEPTH];
+  popped_t                     expected;
+
+  // Follow the rows of the popped pixels and the slot each is written to
+  assign pop_pixel = head_pop && (head.kind == PCD_KIND_PIXEL);
+  assign pop_header = head_pop && (head.kind == PCD_KIND_HEADER);
+  assign pop_row_start = pop_pixel && (head.column == '0);
+  assign head_frame = pcd_frame_t'(head.body);
+  assign pop_tag = '{
+          row: pop_row_start ? pop_row_tag + 1'b1 : pop_row_tag,
+          column: COLUMN_W'(head.column)
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_row_tag <= '0;
+      pop_slot    <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
+    end else if (pop_row_start) begin
+      pop_row_tag <= pop_row_tag + 1'b1;
+      pop_slot    <= pcd_slot_next(pop_slot);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_row   <= '0;
+      pop_index <= '0;
+    end else if (pop_header) begin
+      pop_row   <= '1;
+      pop_index <= '0;
+    end else if (pop_pixel) begin
+      pop_index <= pop_index + 1'b1;
+      if (head.column == '0) begin
+        pop_row <= pop_row + 1'b1;
+      end
+    end
+  end
+
+  // Keep every popped item in order
+  always_comb begin
+    popped = '0;
+    popped.kind = head.kind;
+    if (head.kind == PCD_KIND_PIXEL) begin
+      popped.row = (head.column == '0) ? pop_row + 1'b1 : pop_row;
+      popped.column = head.column;
+      popped.index = pop_index;
+      popped.tag = pop_tag;
+    end else begin
+      popped.row_len  = head_frame.view.row_len;
+      popped.num_rows = head_frame.view.num_rows;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_total <= '0;
+      issued_total <= '0;
+    end else begin
+      popped_total <= popped_total + TOTAL_W'(head_pop);
+      issued_total <= issued_total + TOTAL_W'(issue_valid_s1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop) begin
+      popped_queue[popped_total[QUEUE_ADDR_W-1:0]] <= popped;
+    end
+  end
+
+  assign expected = popped_queue[issued_total[QUEUE_ADDR_W-1:0]];
+
+  // Tag every slot entry and first pixel register with the pixel written into it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= 1'b0;
+    end else begin
+      written <= pop_pixel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_pixel) begin
+      written_tag  <= pop_tag;
+      written_slot <= pop_row_start ? pcd_slot_next(pop_slot) : pop_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
+        for (int column = 0; column < MAX_ROW_LEN; column++) begin
+          entry_known[slot][column] <= 1'b0;
+        end
+      end
+    end else if (written) begin
+      entry_known[written_slot][written_tag.column] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (written) begin
+      entry_tag[written_slot][written_tag.column] <= written_tag;
+    end
+    if (first_write_s1) begin
+      first_tag[first_parity_s1] <= written_tag;
+    end
+  end
+
+  // Follow the rows of the issued pixels
+  logic                        pixel_s1;
+  logic       [   TOTAL_W-1:0] issue_row_tag;
+  logic       [PCD_SLOT_W-1:0] issue_slot;
+  tag_t                        issue_tag_s1;
+  logic       [PCD_SLOT_W-1:0] issue_slot_s1;
+  logic       [PCD_SLOT_W-1:0] above_slot_s1;
+  logic       [  COLUMN_W-1:0] right_column_s1;
+  tag_t                        issue_tag_s2;
+  tag_t                        issue_tag_s3;
+  tag_t                        above_expected;
+  tag_t                        right_expected;
+  logic                        first_s3;
+  // Only the geometry of an issued frame is compared
+  // verilator lint_off UNUSEDSIGNAL
+  pcd_frame_t                  frame_s1;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pixel_s1 = issue_valid_s1 && (issue_item_s1.kind == PCD_KIND_PIXEL);
+  assign issue_tag_s1 = '{
+          row: (issue_item_s1.column == '0) ? issue_row_tag + 1'b1 : issue_row_tag,
+          column: COLUMN_W'(issue_item_s1.column)
+      };
+  assign issue_slot_s1 = (issue_item_s1.column == '0) ? pcd_slot_next(issue_slot) : issue_slot;
+  assign above_slot_s1 = pcd_slot_previous(issue_slot_s1);
+  assign right_column_s1 = issue_tag_s1.column + 1'b1;
+  assign above_expected = '{row: issue_tag_s1.row - 1'b1, column: issue_tag_s1.column};
+  assign right_expected = '{row: issue_tag_s1.row, column: right_column_s1};
+  assign frame_s1 = pcd_frame_t'(issue_item_s1.body);
+  assign first_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL)
+      && issue_item_s3.left_missing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_row_tag <= '0;
+      issue_slot    <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
+    end else if (pixel_s1) begin
+      issue_row_tag <= issue_tag_s1.row;
+      issue_slot    <= issue_slot_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_tag_s2 <= issue_tag_s1;
+    issue_tag_s3 <= issue_tag_s2;
+  end
+
+  // Every write goes to the entry of its pixel
+  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_write
+    write_to_own_slot :
+    assert property (@(posedge clk) disable iff (checks_off)
+        slot_write_s1[slot] == (written && written_slot == PCD_SLOT_W'(slot)));
+  end
+
+  write_to_own_column :
+  assert property (@(posedge clk) disable iff (checks_off)
+      written |-> write_column_s1 == written_tag.column);
+
+  first_write_of_first_pixel :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_write_s1 == (written && written_tag.column == '0));
+
+  // Slot ownership: every read finds the neighbour that the issued pixel needs
+  issue_slots_follow_rows :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pixel_s1 |-> issue_item_s1.centre_slot == issue_slot_s1
+      && issue_item_s1.above_slot == above_slot_s1
+      && issue_item_s1.above_missing == (issue_item_s1.row == '0)
+      && issue_item_s1.left_missing == (issue_item_s1.column == '0));
+
+  above_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pixel_s1 && !issue_item_s1.above_missing |-> slot_read_s1[above_slot_s1]
+      && slot_read_column_s1[above_slot_s1] == issue_tag_s1.column
+      && entry_known[above_slot_s1][issue_tag_s1.column]
+      && entry_tag[above_slot_s1][issue_tag_s1.column] == above_expected);
+
+  right_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pixel_s1 && !issue_item_s1.right_missing |-> slot_read_s1[issue_slot_s1]
+      && slot_read_column_s1[issue_slot_s1] == right_column_s1
+      && entry_known[issue_slot_s1][right_column_s1]
+      && entry_tag[issue_slot_s1][right_column_s1] == right_expected);
+
+  first_pixel_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_s3 |-> first_tag[issue_item_s3.first_parity] == issue_tag_s3);
+
+  // No slot is read and written at one entry in a cycle
+  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_collision
+    no_entry_read_and_written :
+    assert property (@(posedge clk) disable iff (checks_off)
+        slot_read_s1[slot] && slot_write_s1[slot] |-> slot_read_column_s1[slot] != write_column_s1);
+  end
+
+  // Items issue once each, in input order, at their own place
+  issue_after_pop :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_valid_s1 |-> issued_total != popped_total);
+
+  issue_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_valid_s1 |-> issue_item_s1.kind == expected.kind);
+
+  pixel_issued_in_place :
+  assert property (@(posedge clk) disable iff (checks_off)
+      pixel_s1 |-> issue_item_s1.row == expected.row && issue_item_s1.column == expected.column
+      && issue_item_s1.index == expected.index && issue_tag_s1 == expected.tag);
+
+  frame_issued_intact :
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_valid_s1 && issue_item_s1.kind != PCD_KIND_PIXEL |->
+      frame_s1.view.row_len == expected.row_len && frame_s1.view.num_rows == expected.num_rows);
+
+endmodule
