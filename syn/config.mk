@@ -92,6 +92,10 @@ export TNS_END_PERCENT ?= 100
 override DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4_ASAP7*
 export DONT_USE_CELLS
 
-# The hold margin stays at the flow default. The output ports get theirs from the
-# constraints, because a margin here applies to every endpoint and stopped clock tree
-# synthesis at the resizer's buffer limit at 60 ps.
+# Repair hold to 40 ps above zero. The output margin of the constraints is also the
+# sign-off constraint, so it does not cover what the outputs lose after detailed routing,
+# where the extracted clock tree is faster than the one the last hold repair estimated:
+# at the flow's default of 0, vhc_egress missed hold at BC by 15.1 ps and vhc_correct by
+# 35.8 ps, on output ports. At 40 ps vhc_egress passes with +23.0 ps. The margin applies
+# to every endpoint, and 60 ps stopped clock tree synthesis at the resizer's buffer limit.
+export HOLD_SLACK_MARGIN ?= 40
