@@ -42,8 +42,9 @@ Proofs
 Every proof runs in ``mode prove`` (k-induction) and is unbounded, except
 ``pc_select_ring``, whose induction step is the separate proof ``pc_select_ring_step``
 (a one-cycle step from any state that meets the harness's invariants, decided by ABC),
-and the two together are unbounded. Each property is also a concurrent assertion in a bound checker, so it runs in
-every simulation.
+and the two together are unbounded, and the photon-counting engine's proofs, whose
+engines and depths the table gives. Each property is also a concurrent assertion in a
+bound checker, so it runs in every simulation.
 
 ======================  ========================================================================
 Proof                   Property
@@ -85,6 +86,28 @@ Proof                   Property
                         sample leaves only after its block's option, in order and intact. The
                         base case is 4 cycles from reset and ``pc_select_ring_step`` the
                         induction step. The Rice sums and the choice are free values.
+``pcd_repair``          Unbounded (k-induction). Every item leaves the repair unit once, in
+                        order and intact, a header or trailer exactly 3 cycles after it
+                        enters whatever follows, and a pixel exactly 2 cycles after the next
+                        item of its view.
+``pcd_egress``          Unbounded (k-induction). Under the stencil's credit rule the output
+                        FIFO and its framing flops never overflow and stay in step, and every
+                        item leaves once, in order, as the beat of the specification.
+``pcd_stencil_credit``  Unbounded (k-induction). With sends under ingest's credit rule the
+                        stencil's input FIFO never overflows, and nothing is issued without
+                        an output credit.
+``pcd_ingest_credit``   Unbounded (ABC PDR). With free pops, ingest never builds an item
+                        without a credit, and its credits and the items out always add to 64.
+``pcd_table``           Unbounded (ABC PDR). The table port never reads or writes any table,
+                        TABLE_ID or valid bit of a set named by the open view or an item in
+                        flight, and never meets a pile-up read. Requests are assumed at least
+                        two cycles after the previous response.
+``pcd_stencil_slot``    Bounded, depth 14 (ABC BMC), up to 11 items. Every pixel is written
+                        to its own slot entry, no entry is overwritten before its last read,
+                        and no entry is read and written in one cycle. The input FIFO and
+                        the output credits are cut and driven freely.
+``pcd_stencil_order``   Bounded, depth 12 (ABC BMC). Every popped item is issued once, in
+                        order, at its own row, column and index.
 ======================  ========================================================================
 
 Implementation checks

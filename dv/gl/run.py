@@ -65,7 +65,7 @@ RAM_SHAPES = (
 # Compressor wrapper shapes on macros: the row buffer and an output FIFO bank
 PC_RAM_SHAPES = (
     (256, 24, 1),
-    (64, 66, 1),
+    (64, 64, 1),
 )
 KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
 BUFFER_CELL = re.compile(r"^(BUF|HB)\w*_ASAP7_75t_R$")

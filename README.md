@@ -137,51 +137,42 @@ tree is built.
 | SE | 149,121 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,288 um^2 | 489,303 um^2 | +593 ps | -4.3 ps on 52 endpoints |
 | DE | 178,227 (27,415) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,278 um^2 | 721,232 um^2 | +419 ps | -4.3 ps on 52 endpoints |
 
-`make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py`
-from the final layout and timed on extracted parasitics, except where the row says
-otherwise. The hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, which
-is 30 ps in `syn/config.mk`. DE was not run.
+`make pnr` of SE at 16 converters with the current constraints and cell list (the 60 ps
+output hold margin of the SDC, `DFFHQx4` left out of synthesis) gave the figures below,
+read by `syn/pnr_report.py` from the final layout and timed on extracted parasitics. The
+hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, 40 ps in
+`syn/config.mk`. Units not in the table have not been laid out with the current files,
+and neither have the SE top level and DE. The sign-off page keeps the figures of the
+earlier files as history.
 
 | Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Hold margin | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `vhc_table_mgr` | 18,691 (2,747) | 2,315 (12.4%) | 8 | 54,461 um^2 | 0 | 0 of 19,894 | +394.4 / +890.7 ps | +57.1 / +11.5 ps | 0 ps | pass | `make pnr` |
-| `vhc_egress` | 2,811 (363) | 466 (16.6%) | 4 | 4,219 um^2 | 0 | 0 of 2,971 | +936.0 / +1,274.9 ps | +83.1 / +12.6 ps | 30 ps | pass | `make pnr` |
-| `vhc_badchan` | 19,096 (3,521) | 392 (2.1%) | 1 | 8,741 um^2 | 0 | 0 of 19,037 | +736.4 / +1,206.7 ps | +59.5 / +4.5 ps | 30 ps | pass | `make pnr` |
-| `vhc_ctrl` | 15,732 (1,607) | 3,710 (23.6%) | 0 | 4,269 um^2 | 0 | 0 of 15,801 | +745.1 / +1,185.7 ps | +76.8 / +2.4 ps | 30 ps | pass | `make pnr` |
-| `vhc_capture` | 37,777 after synthesis | 1,273 added after clock tree synthesis | | | | | +253.9 ps setup after global routing (flow report) | | 0 ps | stopped in detailed routing | `make pnr` |
-| `vhc_correct` | 19,002 after synthesis | 626 added after clock tree synthesis | | | | | +521.3 ps setup after clock tree synthesis (flow report) | | 0 ps | stopped in global routing | `make pnr` |
-| `vhc_ingest` | 8,825 (971) | 3,159 (35.8%) | 6 | 43,274 um^2 | 0 | 0 of 9,007 | +715.0 / +1,162.4 ps | +120.1 / +18.3 ps | 60 ps | pass | `make pnr` |
-| `vhc_tracker` | | 5,835 added at clock tree synthesis | | | | | | | 60 ps | stopped at clock tree synthesis by the resizer's buffer limit; running again with 30 ps | `make pnr` |
-| `vhc_se` (top level) | | | | | | | | | | not run | `make pnr` |
-
-`vhc_ctrl` needs many hold buffers for its size, because its clock tree is shallow
-(108 to 133 ps at BC) and every APB input must be delayed to the 272 ps input minimum
-delay. `vhc_ingest` needs more still, because it was laid out with a 60 ps margin.
+| `vhc_egress`, attempt 1 | 2,909 (363) | 529 (18.2%) | 4 | 4,170 um^2 | 0 | 0 of 3,069 | +787.1 / +1,217.8 ps | +69.9 / -15.1 ps | 0 ps | fails hold at BC on output ports | `make pnr` |
+| `vhc_egress`, attempt 2 | 3,075 (363) | 695 (22.6%) | 4 | 4,170 um^2 | 0 | 0 of 3,235 | +590.8 / +1,129.1 ps | +96.6 / +23.0 ps | 40 ps | pass | `make pnr` |
+| `vhc_correct`, attempt 1 | 22,459 (2,449) | 2,792 (12.4%) | 0 | 7,418 um^2 | 0 | 0 of 22,826 | +551.4 / +1,217.2 ps | +53.7 / -35.8 ps | 0 ps | fails hold at BC on output ports (total -4,596.6 ps) | `make pnr` |
+| `vhc_capture`, attempt 1 | | | | | | | | | 0 ps | stopped in detailed routing at 30%, when it had taken 14.8 GB beside another layout and the machine ran out of memory | `make pnr` |
 
 ## Known issues
 
 - Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
-  top level with the units as macros. Over two attempts, `vhc_table_mgr`, `vhc_egress`,
-  `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` pass (table above). `vhc_capture` and
-  `vhc_correct` were stopped before routing finished in the first attempt, to stay in
-  the memory budget, and `vhc_tracker` stopped at clock tree synthesis with a 60 ps hold
-  margin. The SE top level and every DE
-  design were not laid out, so no path between units has been timed after layout, and
-  `make gl` has not run on routed netlists of the engine. The runs are slowed by
-  detailed routing of the units with fakeram macros, which took about 13 GB for
-  `vhc_table_mgr` alone, so at most one such run fits in the memory budget beside
-  another layout. Each unit can continue where it stopped with
+  top level with the units as macros. With the current constraints and cell list only
+  `vhc_egress` passes (table above). `vhc_correct` missed hold at BC by 35.8 ps on its
+  outputs at the flow's default hold margin, and `vhc_capture` was stopped in detailed
+  routing when the machine ran out of memory beside another layout, so it needs a run
+  of its own. The other units, the SE top level, every DE design and `make gl` on routed
+  engine netlists have not run with the current files. The earlier files passed
+  `vhc_table_mgr`, `vhc_egress`, `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` (sign-off
+  page). Each unit can continue where it stopped with
   `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
-- The flow's last hold repair works on the clock tree as estimated after global
-  routing, which is slower than the extracted one, so output ports lose hold slack after
-  detailed routing: 23.5 ps on `vhc_egress` and 51 ps on the compressor. The flow's
-  `HOLD_SLACK_MARGIN` applies to every endpoint, although only output ports need it. At
-  30 ps (`syn/config.mk`) the units pass but the compressor's outputs do not. At 60 ps
-  `vhc_ingest` passes with 3,159 hold buffers (35.8% of its cells), but the clock tree
-  stage of `vhc_tracker` (5,835 buffers) and of the compressor (8,882, against 607 at
-  30 ps) stops at the resizer's buffer limit. A repair aimed at the output ports alone,
-  or a closer estimate of the clock tree at global routing, needs more than the flow's
-  own variables. `vhc_table_mgr` was laid out with no margin.
+- The 60 ps output hold margin of the constraints is also the sign-off constraint, so it
+  does not cover what the outputs lose after detailed routing, where the extracted clock
+  tree is faster than the one the flow's last hold repair estimated. At the flow's
+  default hold margin `vhc_egress` missed hold at BC by 15.1 ps and `vhc_correct` by
+  35.8 ps, both on output ports. `HOLD_SLACK_MARGIN` is therefore 40 ps in
+  `syn/config.mk`, which passed `vhc_egress` with +23.0 ps and 695 hold buffers (22.6%
+  of its cells). It applies to every endpoint, and 60 ps stopped the clock tree stage of
+  `vhc_tracker` and of the compressor at the resizer's buffer limit. A repair aimed at
+  the output ports alone needs more than the flow's own variables.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
   utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
   50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
@@ -282,8 +273,8 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 161 cover points hit: the 64 of the cover modules (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) and 97 of the unit checkers (each counter and status bit cleared in its event's cycle, the largest residual, every credit held, among others). Two checker covers are unreachable and listed with their reasons | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +873.1 ps before placement, data pins only; 42,480 standard cells (7,083 sequential) and 6 macros (4 fakeregfile_64x64, 2 fakeregfile_128x64), 7,321 um^2. Hold at BC is -211.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
-| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met after two attempts. Best, laid out whole with a 30 ps hold margin: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports). With a 60 ps margin the clock tree stage stopped at the resizer's buffer limit after 8,882 hold buffers | `make pnr BUILDS=pc` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +931.7 ps before placement, data pins only, with the current constraints and cell list and the 32-entry ring; 34,800 standard cells (5,608 sequential) and 4 macros (2 fakeregfile_64x64, 2 fakeregfile_128x64), 5,470.5 um^2, 21% less than before the ring and the output flags were resized. Measured before the register block was rebuilt on the shared APB port and counter modules, which keeps its behaviour cycle for cycle. Hold at BC is -271.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
+| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met after two attempts, with the earlier RTL (64-entry ring, flags in a second macro lane) and the earlier constraints; not run again with the current ones. Best, laid out whole with a 30 ps hold margin: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports). With a 60 ps margin the clock tree stage stopped at the resizer's buffer limit after 8,882 hold buffers | `make pnr BUILDS=pc` |
 | Gate level | reset from X and one stream test on the routed netlist | passed on the routed netlist of that layout: all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
 
 Compression, as packet bits over input bits (headers and trailers included), for one
@@ -307,7 +298,7 @@ to `pc_stream_results.json` in its run folder.
 
 ### Known issues
 
-- The layout misses hold at BC by 18.8 ps (total -164.4 ps) on 14 output ports
+- The last layout, of the earlier RTL and constraints, misses hold at BC by 18.8 ps (total -164.4 ps) on 14 output ports
   (`s_axis_tready`, `m_axis_tvalid` and `prdata` bits), so the release line stays at
   release candidate. Global routing left `s_axis_tready` at +32.3 ps, and the extracted
   clock tree, faster than the estimated one, took 51 ps of that. A 60 ps hold margin,
@@ -402,9 +393,10 @@ Features:
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
 | Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, measured on the block's tests alone | `make coverage` |
+| Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 7 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's slot ownership to depth 14 and its order to depth 12 (bounded, because each further step took minutes) | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +85.3 ps before placement, data pins only; 233,320 standard cells (24,709 sequential) and 57 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 44 fakeregfile_128x64, 3 fakeregfile_64x64), 75,318 um^2 | `make synth BUILDS=pcd` |
 
-Proofs of the block's properties are listed in the sign-off page with their depths.
+The sign-off page lists each proof with its engine and depth.
 
 ### Known issues
 
@@ -423,3 +415,5 @@ Proofs of the block's properties are listed in the sign-off page with their dept
   are stored with its C'.
 - Mutants, layout and the gate-level run of the block have not been done, and its
   checkers' cover properties are not yet counted by `make coverage`.
+- The stencil's slot-ownership and order proofs are bounded (depths 14 and 12), because
+  ABC PDR proved only the addressing checks within ten minutes.
