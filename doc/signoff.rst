@@ -191,11 +191,30 @@ every flop without reset to it for its true Q output, and the resizer cannot rep
 Layout results
 --------------
 
-``make pnr`` of SE at 16 converters gave the figures below, read by
-``syn/pnr_report.py`` from the final layout and timed on extracted parasitics, unless
-the row says otherwise. Hold buffers are the cells that hold repair inserted, with their
-share of the unit's cells. The margin is the flow's ``HOLD_SLACK_MARGIN`` of the run,
-30 ps in the configuration. DE was not run.
+``make pnr`` of SE at 16 converters with the current constraints and cell list gave the
+figures below, read by ``syn/pnr_report.py`` from the final layout and timed on extracted
+parasitics. Hold buffers are the cells that hold repair inserted, with their share of the
+unit's cells. The margin is the flow's ``HOLD_SLACK_MARGIN`` of the run, 40 ps in the
+configuration. Units that are not listed, the SE top level and DE were not run with the
+current files.
+
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Margin  Result
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+``vhc_egress``     2,909 (363)         529 (18.2%)    4       4,170 um^2   +787.1 / +1,217.8    +69.9 / -15.1      0 ps    fails hold at BC on outputs
+``vhc_egress``     3,075 (363)         695 (22.6%)    4       4,170 um^2   +590.8 / +1,129.1    +96.6 / +23.0      40 ps   pass, no DRC, 0 unrouted
+``vhc_correct``    22,459 (2,449)      2,792 (12.4%)  0       7,418 um^2   +551.4 / +1,217.2    +53.7 / -35.8      0 ps    fails hold at BC on outputs
+``vhc_capture``                                                                                                    0 ps    stopped in detailed routing
+                                                                                                                           at 30%, out of memory
+=================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The figures below come from the earlier files: an output minimum delay of -240 ps,
+``DFFHQx4`` allowed, and the compressor with a 64-entry sample ring and its output flags
+in a second macro lane. They are kept as history and are not release figures. The margin
+is the flow's ``HOLD_SLACK_MARGIN`` of each run.
 
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
 Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Margin  Result
