@@ -204,8 +204,22 @@ Findings
        the output minimum is minus the insertion delay (sign-off status, Layout
        constraints).
      - ``make pnr`` of SE: the final layout of ``vhc_table_mgr`` holds 2,315 hold
-       buffers (12.4% of its cells) and passes. Hold repair after clock tree synthesis
-       added 626 buffers to ``vhc_correct``, whose layout did not finish.
+       buffers (12.4% of its cells) and passes. With the current constraints
+       ``vhc_correct`` holds 2,792 (12.4%) and ``vhc_egress`` 695 (22.6%).
+   * - L2
+     - The flow's last hold repair follows global routing, where the estimated clock
+       tree is slower than the extracted one. Output ports, whose capturing clock is
+       outside the design, lost 23.5 ps (``vhc_egress``) to 51 ps (the compressor) of
+       hold slack after detailed routing and failed at BC. A flow margin of 60 ps on
+       every endpoint stopped clock tree synthesis at the resizer's buffer limit.
+     - high
+     - The output minimum delay carries a 60 ps hold margin, and sign-off uses it too.
+       Because the same constraint is signed off, outputs still lost 15.1 ps
+       (``vhc_egress``) and 35.8 ps (``vhc_correct``) with no flow margin, so the flow's
+       hold margin is 40 ps, with its reason in the configuration.
+     - ``make pnr`` of SE: ``vhc_egress`` passes at 40 ps with +23.0 ps of hold at BC.
+       ``vhc_correct`` and the other units have not been run at 40 ps, so this row is
+       not yet shown fixed for them.
 
 Projection compressor
 ---------------------
