@@ -31,7 +31,7 @@ STENCIL = SimConfig(
         "vhc_ram_sp_chk.sv",
         "vhc_ram_1r1w_chk.sv",
         "vhc_fifo_chk.sv",
-        "vhc_pcd_bind_common.sv",
+        "vhc_bind_common.sv",
         "vhc_pcd_stencil_chk.sv",
         "vhc_pcd_bind_stencil.sv",
     ),

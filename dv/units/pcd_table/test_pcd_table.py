@@ -14,7 +14,7 @@ from tb.unit_bench import rng, start_bench
 MODULE = Path(__file__).stem
 
 RTL_FILES = ("vhc_pcd_pkg.sv", "vhc_ram_sp.sv", "vhc_pcd_table_port.sv", "vhc_pcd_table.sv")
-CHECKERS = ("vhc_ram_sp_chk.sv", "vhc_pcd_bind_common.sv", "vhc_pcd_table_chk.sv", "vhc_pcd_bind_table.sv")
+CHECKERS = ("vhc_ram_sp_chk.sv", "vhc_bind_common.sv", "vhc_pcd_table_chk.sv", "vhc_pcd_bind_table.sv")
 
 TABLE_SMALL = SimConfig(
     name="unit_pcd_table_p256",
