@@ -12,18 +12,24 @@ Per-landing checks
 ===================  ========================================================  ==========================
 Target               What the last run gave                                    Status
 ===================  ========================================================  ==========================
-``make lint``        Verilator ``-Wall`` and slang clean on SE, DE and the     passed
-                     compressor
-``make test``        906 tests passed, 2 expected failures (the drift          passed
-                     target with ``TRK_INTERVAL`` 3)
+``make lint``        Verilator ``-Wall`` and slang clean on SE, DE, the        passed
+                     compressor and the photon-counting engine
+``make test``        1,013 tests passed, 3 expected failures (the drift        passed
+                     target with ``TRK_INTERVAL`` 3, twice, and the
+                     photon-counting engine's input ready after a short
+                     view and a view shorter than a row)
 ``make elab``        no latch, loop, undriven or multiply driven net in SE     passed
-                     and DE at 4 and 512 converters, and in the compressor
-                     with ``MAX_ROW_LEN`` 256 and 4,095
-``make coverage``    engine: 100% of 2,219 lines and 982 branches after 13     passed
-                     exclusions. Compressor: 99.7% of 757 lines and 347
-                     branches, no exclusion. 200 of 200 cover points hit,
-                     the compressor's checker covers included, and 2
-                     unreachable covers listed with their reasons
+                     and DE at 4 and 512 converters, in the compressor with
+                     ``MAX_ROW_LEN`` 256 and 4,095, and in the
+                     photon-counting engine at 512/16,384 and 16/256
+``make coverage``    engine: 100% of 2,227 lines and 984 branches after 11     passed
+                     exclusions. Compressor: 99.7% of 728 lines and 335
+                     branches, no exclusion. Photon-counting engine: 100%
+                     of 967 lines and 99.8% of 429 branches, no exclusion.
+                     200 of 200 cover points hit, the compressor's checker
+                     covers included, and 2 unreachable covers listed with
+                     their reasons. The photon-counting engine's checker
+                     covers are not counted yet
 ``make mutants``     53 mutants run, every one killed by its test; the other   passed
                      7 rows are proved equivalent or waived
 ``make formal``      16 proof files, all passed: 14 unbounded by               passed

@@ -119,7 +119,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
 | Drift tracking | 0.5% slice gain step below 0.01% within 200 views | with `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) worst slice after 200 views, 0.0017% with a stuck reference and outliers. With `TRK_INTERVAL` 3: 0.051%, missed (see known issues) | `make test` (`test_tracker.py`) |
 | AXI read wait of an active bank | within the bounds of the specification (1,047 cycles with the output always ready, 2,498 under any output stalls) | worst 1,031 cycles with the output ready, 2,364 (SE) and 2,343 (DE) with a full queue meeting a full-rate burst, at 512 converters | `make test` (`test_corner_cases.py`) |
-| Coverage | 90% of lines and branches, every cover point hit | 100% of 2,219 lines and 982 branches after 13 exclusions, all 39 cover points hit | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point hit | 100% of 2,227 lines and 984 branches after 11 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
@@ -270,7 +270,7 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Long output stalls | input ready low, nothing lost | 101 packets through stalls, input ready low for 23,946 cycles, every word accounted for | `make test` (`test_pc_stream.py`) |
 | Latency | final word within 100 cycles of the trailer's handshake, output ready | worst 38, mean 35 cycles over 280 views; worst 78 cycles over 107 views whose trailer was taken just after a stall of 3,000 cycles, with every reservation held | `make test` (`test_pc_stream.py`, latency and latency after a stall) |
 | Block bound | no block over 534 bits | worst full block 534 bits, short block 510, sample 64 bits (model, constructed cases); worst-case data 33.35 bits a sample (white noise, random side fields) | `make test` (`dv/model/test_pc_model_selfcheck.py`, `test_pc_stream.py`) |
-| Coverage | 90% of lines and branches, every cover point hit | 99.7% of 757 lines and 347 branches with no exclusion, all 161 cover points hit: the 64 of the cover modules (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) and 97 of the unit checkers (each counter and status bit cleared in its event's cycle, the largest residual, every credit held, among others). Two checker covers are unreachable and listed with their reasons | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point hit | 99.7% of 728 lines and 335 branches with no exclusion, all 161 cover points hit: the 64 of the cover modules (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) and 97 of the unit checkers (each counter and status bit cleared in its event's cycle, the largest residual, every credit held, among others). Two checker covers are unreachable and listed with their reasons | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +931.7 ps before placement, data pins only, with the current constraints and cell list and the 32-entry ring; 34,800 standard cells (5,608 sequential) and 4 macros (2 fakeregfile_64x64, 2 fakeregfile_128x64), 5,470.5 um^2, 21% less than before the ring and the output flags were resized. Measured before the register block was rebuilt on the shared APB port and counter modules, which keeps its behaviour cycle for cycle. Hold at BC is -271.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
@@ -392,7 +392,7 @@ Features:
 | Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle over 33,026 beats at 512/16,384 (output ready low in 10.0% of cycles); missed for a short view followed by a view shorter than a row (known issues) | `make test` (`test_pcd_stream.py`, throughput) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
-| Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, measured on the block's tests alone | `make coverage` |
+| Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
 | Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 7 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's slot ownership to depth 14 and its order to depth 12 (bounded, because each further step took minutes) | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +85.3 ps before placement, data pins only; 233,320 standard cells (24,709 sequential) and 57 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 44 fakeregfile_128x64, 3 fakeregfile_64x64), 75,318 um^2 | `make synth BUILDS=pcd` |
 
