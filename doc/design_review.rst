@@ -217,9 +217,9 @@ Findings
        Because the same constraint is signed off, outputs still lost 15.1 ps
        (``vhc_egress``) and 35.8 ps (``vhc_correct``) with no flow margin, so the flow's
        hold margin is 40 ps, with its reason in the configuration.
-     - ``make pnr`` of SE: ``vhc_egress`` passes at 40 ps with +23.0 ps of hold at BC.
-       ``vhc_correct`` and the other units have not been run at 40 ps, so this row is
-       not yet shown fixed for them.
+     - ``make pnr`` of SE: ``vhc_egress`` passes at 40 ps with +23.0 ps of hold at BC,
+       and ``vhc_badchan`` with +9.1 ps. ``vhc_correct`` and the other units have not
+       finished a run at 40 ps, so this row is not yet shown fixed for them.
 
 Projection compressor
 ---------------------

@@ -32,15 +32,17 @@ Target               What the last run gave                                    S
                      covers are not counted yet
 ``make mutants``     53 mutants run, every one killed by its test; the other   passed
                      7 rows are proved equivalent or waived
-``make formal``      16 proof files, all passed: 14 unbounded by               passed
-                     k-induction, and the compressor's sample ring
-                     unbounded by a base case and a separate induction
-                     step
+``make formal``      23 proof files, all passed: 20 unbounded (k-induction     passed
+                     or PDR), the compressor's sample ring unbounded by a
+                     base case and a separate induction step, and the
+                     photon-counting stencil's slot ownership and order
+                     bounded at depths 14 and 12
 ===================  ========================================================  ==========================
 
-On a clean clone, ``bash .ci/run`` passed in 3,451 s on 2 of the 8 cores of the
-development machine (``taskset``), while two layout runs kept the machine busy: 1,745 s of
-tests, 1,446 s of mutant runs and about 3 minutes of proofs.
+On a clean clone, ``bash .ci/run`` passed in about 4,440 s (74 minutes) on 2 of the 8
+cores of the development machine (``taskset``), while two layout runs kept the machine
+busy: 2,226 s of tests, 1,752 s of mutant runs and about 5 minutes of proofs. It was not
+timed on 8 cores.
 
 Proofs
 ------
@@ -210,6 +212,7 @@ Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup
 ``vhc_egress``     2,909 (363)         529 (18.2%)    4       4,170 um^2   +787.1 / +1,217.8    +69.9 / -15.1      0 ps    fails hold at BC on outputs
 ``vhc_egress``     3,075 (363)         695 (22.6%)    4       4,170 um^2   +590.8 / +1,129.1    +96.6 / +23.0      40 ps   pass, no DRC, 0 unrouted
 ``vhc_correct``    22,459 (2,449)      2,792 (12.4%)  0       7,418 um^2   +551.4 / +1,217.2    +53.7 / -35.8      0 ps    fails hold at BC on outputs
+``vhc_badchan``    19,749 (3,521)      925 (4.7%)     1       8,022 um^2   +833.7 / +1,225.9    +46.8 / +9.1       40 ps   pass, no DRC, 0 unrouted
 ``vhc_capture``                                                                                                    0 ps    stopped in detailed routing
                                                                                                                            at 30%, out of memory
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================

@@ -89,9 +89,9 @@ make lint test elab coverage mutants formal
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` passed in 58 minutes (3,451 s) on 2 of the 8 cores of
-the development machine (`taskset`), while two layout runs kept the machine busy: 29
-minutes of tests, 24 of mutant runs and 3 of proofs.
+On a clean clone `bash .ci/run` passed in about 74 minutes (4,440 s) on 2 of the 8 cores
+of the development machine (`taskset`), while two layout runs kept the machine busy: 37
+minutes of tests, 29 of mutant runs and 5 of proofs. It was not timed on 8 cores.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
@@ -150,13 +150,14 @@ earlier files as history.
 | `vhc_egress`, attempt 1 | 2,909 (363) | 529 (18.2%) | 4 | 4,170 um^2 | 0 | 0 of 3,069 | +787.1 / +1,217.8 ps | +69.9 / -15.1 ps | 0 ps | fails hold at BC on output ports | `make pnr` |
 | `vhc_egress`, attempt 2 | 3,075 (363) | 695 (22.6%) | 4 | 4,170 um^2 | 0 | 0 of 3,235 | +590.8 / +1,129.1 ps | +96.6 / +23.0 ps | 40 ps | pass | `make pnr` |
 | `vhc_correct`, attempt 1 | 22,459 (2,449) | 2,792 (12.4%) | 0 | 7,418 um^2 | 0 | 0 of 22,826 | +551.4 / +1,217.2 ps | +53.7 / -35.8 ps | 0 ps | fails hold at BC on output ports (total -4,596.6 ps) | `make pnr` |
+| `vhc_badchan`, attempt 1 | 19,749 (3,521) | 925 (4.7%) | 1 | 8,022 um^2 | 0 | 0 of 19,693 | +833.7 / +1,225.9 ps | +46.8 / +9.1 ps | 40 ps | pass | `make pnr` |
 | `vhc_capture`, attempt 1 | | | | | | | | | 0 ps | stopped in detailed routing at 30%, when it had taken 14.8 GB beside another layout and the machine ran out of memory | `make pnr` |
 
 ## Known issues
 
 - Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
-  top level with the units as macros. With the current constraints and cell list only
-  `vhc_egress` passes (table above). `vhc_correct` missed hold at BC by 35.8 ps on its
+  top level with the units as macros. With the current constraints and cell list
+  `vhc_egress` and `vhc_badchan` pass (table above). `vhc_correct` missed hold at BC by 35.8 ps on its
   outputs at the flow's default hold margin, and `vhc_capture` was stopped in detailed
   routing when the machine ran out of memory beside another layout, so it needs a run
   of its own. The other units, the SE top level, every DE design and `make gl` on routed
