@@ -71,26 +71,7 @@ TABLE_COEF = 2
 CURVE_WORDS = 2048
 COEF_WORDS = 32
 
-EVENT_NAMES = (
-    "VIEW_IN",
-    "VIEW_OUT",
-    "VIEW_DROPPED",
-    "CRC_ERROR",
-    "GAP",
-    "SHORT",
-    "LONG",
-    "UNTERMINATED",
-    "ORPHAN",
-    "PIXEL_IN",
-    "BAD",
-    "SATURATED",
-    "ORDER",
-    "RANGE",
-    "UNRECOVERED",
-    "CLIPPED",
-    "SWAP",
-    "REFUSED",
-)
+EVENT_NAMES = pm.EVENT_NAMES
 EV = {name: index for index, name in enumerate(EVENT_NAMES)}
 NUM_EVENTS = len(EVENT_NAMES)
 EVENT_MASK = (1 << NUM_EVENTS) - 1
