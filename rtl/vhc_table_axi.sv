@@ -292,11 +292,14 @@ module vhc_table_axi
   end
 
   // Note whether a read was already waiting when the write address arrived, the write wins a tie
+  // Clear the note when that read starts, because any later read is younger than the write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_older <= 1'b0;
     end else if (write_addr_take) begin
       read_older <= read_addr_full && !read_start;
+    end else if (read_start) begin
+      read_older <= 1'b0;
     end
   end
 
