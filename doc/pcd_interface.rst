@@ -368,9 +368,10 @@ Request                                                Refused (``pslverr``, eve
 
 A refused request changes nothing. A second ``SWAP`` while one is pending is accepted and
 changes nothing, and a write of 0 to ``SWAP`` is never refused and changes nothing. An
-access to the table group takes effect, and is refused or not, in the cycle in which it
-completes (``pready`` high), and the meeting rules below count that cycle as the cycle of
-the access.
+access to the table group is refused or not, and takes effect, in its first access cycle
+(the first with ``penable`` high), and the meeting rules below count that cycle as the
+cycle of the access. An accepted ``SWAP`` becomes pending at the end of the cycle in
+which it completes.
 
 Table port
 ~~~~~~~~~~
@@ -496,8 +497,8 @@ Meeting                                            Outcome
 ``CTRL``, ``ROW_LEN``, ``NUM_ROWS`` or             The header keeps the old value. A header
 ``RATE_SCALE`` written in the cycle of a           in any later cycle takes the new one.
 header's handshake
-``SWAP`` written in the cycle of a header's        The swap stays pending for the next
-handshake                                          header
+``SWAP`` completing in the cycle of a header's     The header does not take it, and the
+handshake                                          swap waits for the next header
 A table write in the cycle in which a header       Refused, because the swap is pending in
 takes a pending swap                               that cycle
 A table write after the swap is taken, while the   Refused, because the shadow is busy
