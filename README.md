@@ -123,7 +123,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | met by `vhc_table_mgr`, `vhc_egress`, `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` (SE, 16 converters). The other three units have not finished, and both top levels and DE were not run (table below and known issues) | `make pnr` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. With the current constraints and cell list, `vhc_egress` (attempt 2) and `vhc_badchan` pass (SE, 16 converters), `vhc_correct` fails hold at BC by 35.8 ps on its outputs at the flow's default hold margin, and `vhc_capture` stopped in detailed routing. The other units, both top levels and DE were not run with the current files (table below and known issues) | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gave the figures below, with the constraints in force
