@@ -135,12 +135,13 @@ Target           What was run
                  on 179 endpoints with the ideal clock, mostly outputs against the
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
-                 top level is laid out with the units as macros. In SE,
-                 ``vhc_table_mgr``, ``vhc_egress``, ``vhc_badchan``, ``vhc_ctrl`` and
-                 ``vhc_ingest`` pass (table below). ``vhc_capture`` and
-                 ``vhc_correct`` were stopped before routing finished,
-                 ``vhc_tracker`` stopped at clock tree synthesis with a 60 ps hold
-                 margin, and the SE top level and all of DE were not run.
+                 top level is laid out with the units as macros. With the current
+                 constraints and cell list, ``vhc_egress`` and ``vhc_badchan`` pass in
+                 SE (table below). ``vhc_correct`` fails hold at BC by 35.8 ps on its
+                 outputs at the flow's default hold margin, and ``vhc_capture``
+                 stopped in detailed routing. The other units, the SE top level and
+                 all of DE were not run with the current files. ``vhc_table_mgr``,
+                 ``vhc_ctrl`` and ``vhc_ingest`` passed only with the earlier files.
 ``make pnr``     Not met after two attempts. Laid out whole with a 30 ps hold margin,
 (compressor)     the compressor routes every net with no DRC violation and meets
                  setup, but misses hold at BC by 18.8 ps on 14 output ports. With a
