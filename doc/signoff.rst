@@ -192,8 +192,9 @@ The output hold margin is there because the flow's last hold repair follows glob
 routing, where the estimated clock tree came out 23.5 ps (``vhc_egress``) to 51 ps (the
 compressor) slower than the extracted one, and only outputs lose by that, since their
 capturing clock is outside the design. Sign-off timing uses the same constraint. The
-flow's own ``HOLD_SLACK_MARGIN`` is back at its default, because it applies to every
-endpoint and stopped clock tree synthesis at the resizer's buffer limit at 60 ps.
+flow's own ``HOLD_SLACK_MARGIN`` is 40 ps, so that hold repair also covers what the
+outputs lose after detailed routing. It stays below 60 ps because it applies to every
+endpoint, and 60 ps stopped clock tree synthesis at the resizer's buffer limit.
 ``DFFHQx4`` is on the don't-use list of every design, because synthesis otherwise maps
 every flop without reset to it for its true Q output, and the resizer cannot replace it.
 
