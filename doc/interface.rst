@@ -876,9 +876,10 @@ Registers
 
 Every register is 32 bits wide at a word address. Reserved bits read 0 and are ignored
 on write. An access to an address that is not in the table gets ``pslverr``, a write
-to it changes nothing and a read returns 0. RW registers read back what was written,
-within their fields. A W1 command bit acts when written as 1 and reads as the value
-stated. A WC register is cleared by any write.
+to it changes nothing and a read returns 0. A write to an RO register changes nothing
+and gets no error. RW registers read back what was written, within their fields. A W1
+command bit acts when written as 1 and reads as the value stated. A WC register is
+cleared by any write.
 
 =======  =================  ====  ============================================  ==========
 Offset   Name               Type  Fields                                        Reset
