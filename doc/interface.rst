@@ -564,7 +564,8 @@ You request a swap by writing 1 to its bit of ``SWAP``. Bits of tables that the 
 does not have (2 and 3 in SE) are ignored by ``SWAP`` and ``COMPLETE`` and read 0. The request is refused when the
 table's shadow is owned by a capture or the tracker, or when it is the dark table of a
 set with an armed capture. A refused request is counted (CMD_REFUSED, once per register
-write) and leaves nothing pending. An accepted request is pending until it is taken.
+write) and leaves nothing pending. An accepted request is pending until it is taken. An
+accepted request for a table whose swap is already pending changes nothing.
 
 A pending swap is taken in the first cycle in which no view is open at the table-read
 stage of the datapath: at once when no view is open, and otherwise when the open view's
