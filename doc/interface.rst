@@ -388,9 +388,10 @@ and writes go only to shadow banks.
 Each bank has a complete bit. A table is valid when its active bank is complete. A
 bank becomes complete when a capture pass or a tracker walk has written all of it, or
 when you mark the shadow complete with the ``COMPLETE`` register. Any write to a bank by
-AXI clears its complete bit. The first write of a tracker walk clears the complete bit of
-the slice shadow for every set, so a walk that stops before its last converter leaves
-the shadow incomplete, and a swap of that shadow clears the slice valid bit.
+AXI clears its complete bit (for the slice table, only the complete bit of the written
+set's half). The first write of a tracker walk clears the complete bit of the slice
+shadow for every set, so a walk that stops before its last converter leaves the shadow
+incomplete, and a swap of that shadow clears the slice valid bit.
 
 The slice table keeps its complete bit per set. Each slice bank also has a written bit
 per set, which is set by every AXI write to that set's half of the bank and by every
