@@ -394,14 +394,14 @@ shadow for every set, so a walk that stops before its last converter leaves the 
 incomplete, and a swap of that shadow clears the slice valid bit.
 
 The slice table keeps its complete bit per set. Each slice bank also has a written bit
-per set, which is set by every AXI write to that set's half of the bank and by every
-tracker walk, and cleared only by reset. ``COMPLETE`` marks a set's half of the slice
-shadow complete only when that half is written, and a tracker walk that writes every
-converter marks both halves complete. The slice table is valid for a set when the set's
-half of the active bank is complete. A half that was never written since reset therefore
-reads as identity even after the other set's half was uploaded, marked complete and
-swapped in. The slice table still has one bank pointer, one owner and one swap for all
-sets.
+per set, which is set by every AXI write to that set's half of the bank and by the
+first write of every tracker walk, and cleared only by reset. ``COMPLETE`` marks a set's
+half of the slice shadow complete only when that half is written, and a tracker walk
+that writes every converter marks both halves complete. The slice table is valid for a
+set when the set's half of the active bank is complete. A half that was never written
+since reset therefore reads as identity even after the other set's half was uploaded,
+marked complete and swapped in. The slice table still has one bank pointer, one owner
+and one swap for all sets.
 
 In DE the set of a view is its header's KV bit. In SE the set is always 0.
 
