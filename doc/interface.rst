@@ -626,11 +626,11 @@ A view is used by the capture when its header is accepted on ``s_axis`` in or af
 cycle in which the write of ``CAP_CMD.ARM`` completes (the APB cycle with ``pready``
 high). A view whose header was accepted in an earlier cycle is not used, whether or not
 that header closed an open view. The rule counts views, so it holds whatever the input
-FIFO holds. Views of the other set are not frames of the capture, so they are neither
-accepted nor discarded. Every other used view is a frame. A frame is accepted at its
-trailer when the view is usable and, for a mean dark capture, it is not a leakage frame.
-Otherwise it is discarded (FRAME_DISCARD) and costs nothing, the last frame of a capture
-included.
+FIFO holds. Views of the other set, and views dropped because ``CTRL.ENABLE`` was 0 at
+their header, are not frames of the capture, so they are neither accepted nor discarded.
+Every other used view is a frame. A frame is accepted at its trailer when the view is
+usable and, for a mean dark capture, it is not a leakage frame. Otherwise it is
+discarded (FRAME_DISCARD) and costs nothing, the last frame of a capture included.
 
 The capture judges a frame (accepts or discards it) 21 cycles after its trailer is
 accepted on ``s_axis``. For a view closed by the next header (NO_TRAILER), the cycle in
