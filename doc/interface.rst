@@ -747,8 +747,11 @@ Staging
 ~~~~~~~
 
 A view is considered by the tracker when ``TRACK_ENABLE`` is 1 from the time its header
-leaves the datapath until its trailer does. A view during which tracking is off is
-neither used nor counted. In a considered view v the tracker stages, for every
+leaves the datapath until its trailer does. A view whose header is accepted on
+``s_axis`` after the write of ``TRACK_ENABLE`` completes, and whose trailer leaves on
+``m_axis`` before the next such write, follows the written value. For a view in the
+block during the write, either outcome is allowed. A view during which tracking is off
+is neither used nor counted. In a considered view v the tracker stages, for every
 converter:
 
 =======  ================  =================  ==========================================
