@@ -21,7 +21,7 @@ Parameter        Values                 Default  Meaning
 ===============  =====================  =======  ============================================
 ``MAX_ROW_LEN``  power of two, 8 to     512      Largest ``ROW_LEN``, and the depth of each
                  2,048                           row slot
-``MAX_PIXELS``   power of two, 2         16,384   Largest ``ROW_LEN`` x ``NUM_ROWS``, and the
+``MAX_PIXELS``   power of two, 2        16,384   Largest ``ROW_LEN`` x ``NUM_ROWS``, and the
                  ``MAX_ROW_LEN`` to              depth of the pixel table
                  65,536
 ``COUNT_W``      8 to 32                32       Width of the event counters. The product uses
@@ -271,7 +271,7 @@ an output LSB (2^-4):
 - C'_b is rounded to nearest, so its error is at most e = 2^-12.
 - A repair mean adds one more rounding to the mean of two values with error e, so a
   final C' has error at most 2e. S_b therefore has error at most 8e.
-- With |M[b][i]| and |K[b][i]| at most 2, the error of A_b / 2^25 is at most
+- With \|M[b][i]\| and \|K[b][i]\| at most 2, the error of A_b / 2^25 is at most
   4 x 2 x 2e + 4 x 2 x 8e = 80e = 0.0195, or 0.3125 LSB.
 - The final rounding adds at most 0.5 LSB, so the sum is at most 0.8125 LSB.
 
