@@ -56,14 +56,22 @@ module vhc_table_axi_chk
   logic                 b_fire;
   logic                 ar_fire;
   logic                 r_fire;
-  burst_t               write_queue [QUEUE_DEPTH];
-  burst_t               read_queue  [QUEUE_DEPTH];
+  burst_t               write_queue           [QUEUE_DEPTH];
+  burst_t               read_queue            [QUEUE_DEPTH];
   logic   [        1:0] write_count;
   logic   [        1:0] read_count;
   logic   [BEATS_W-1:0] write_beats;
   logic   [BEATS_W-1:0] read_beats;
   burst_t               write_head;
   burst_t               read_head;
+
+  // Bursts of the other channel accepted ahead of each queued burst, a write ahead on a tie
+  logic   [        1:0] read_writes_ahead     [QUEUE_DEPTH];
+  logic   [        1:0] write_reads_ahead     [QUEUE_DEPTH];
+  logic   [        1:0] read_writes_ahead_next[QUEUE_DEPTH];
+  logic   [        1:0] write_reads_ahead_next[QUEUE_DEPTH];
+  logic   [        1:0] writes_open_next;
+  logic   [        1:0] reads_open_next;
 
   // Link burst limit, at most 185 + 0.82 W beats in any W cycles, scaled by 50 to integers
   localparam int unsigned LINK_SCALE = 50;
@@ -153,6 +161,54 @@ module vhc_table_axi_chk
         };
       end
       read_count <= read_count + 2'(ar_fire) - 2'(r_fire && s_axi_rlast);
+    end
+  end
+
+  // Count the older bursts of the other channel for every queued burst
+  // Responses of one channel come in order, so a response always ends the oldest burst that
+  // a younger burst of the other channel counts.
+  assign writes_open_next = write_count + 2'(aw_fire) - 2'(b_fire);
+  assign reads_open_next  = read_count - 2'(r_fire && s_axi_rlast);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      // Move up behind a finished burst
+      if (r_fire && s_axi_rlast) begin
+        read_writes_ahead_next[slot] = (slot + 1 < QUEUE_DEPTH) ? read_writes_ahead[slot+1] : '0;
+      end else begin
+        read_writes_ahead_next[slot] = read_writes_ahead[slot];
+      end
+      if (b_fire) begin
+        write_reads_ahead_next[slot] = (slot + 1 < QUEUE_DEPTH) ? write_reads_ahead[slot+1] : '0;
+      end else begin
+        write_reads_ahead_next[slot] = write_reads_ahead[slot];
+      end
+
+      // Drop the burst that has just ended on the other channel
+      if (b_fire && (read_writes_ahead_next[slot] != '0)) begin
+        read_writes_ahead_next[slot] = read_writes_ahead_next[slot] - 1'b1;
+      end
+      if (r_fire && s_axi_rlast && (write_reads_ahead_next[slot] != '0)) begin
+        write_reads_ahead_next[slot] = write_reads_ahead_next[slot] - 1'b1;
+      end
+
+      // Start a burst accepted now
+      if (ar_fire && (slot == 32'(reads_open_next))) begin
+        read_writes_ahead_next[slot] = writes_open_next;
+      end
+      if (aw_fire && (slot == 32'(write_count) - 32'(b_fire))) begin
+        write_reads_ahead_next[slot] = reads_open_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_writes_ahead <= '{default: '0};
+      write_reads_ahead <= '{default: '0};
+    end else begin
+      read_writes_ahead <= read_writes_ahead_next;
+      write_reads_ahead <= write_reads_ahead_next;
     end
   end
 
@@ -283,6 +339,15 @@ module vhc_table_axi_chk
 
   rresp_code :
   assert property (@(posedge clk) disable iff (checks_off) s_axi_rvalid |-> s_axi_rresp != 2'b01);
+
+  // Serve bursts in the order of their address handshakes, a write first on a tie
+  read_after_older_writes :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s_axi_rvalid |-> read_writes_ahead[0] == '0);
+
+  write_after_older_reads :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s_axi_bvalid |-> write_reads_ahead[0] == '0);
 
   // One burst at a time
   one_burst_at_a_time :
