@@ -52,5 +52,15 @@ foreach inst [$block getInsts] {
   }
 }
 puts $out "hold_buffers $hold_buffers"
+
+# Time the reset assertion paths last, because they need the clear arcs on. A top level
+# built from hardened units times them in reset_report.tcl, from the units' reset models.
+if { ![env_var_exists_and_non_empty BLOCKS] } {
+  source [file join [file dirname [info script]] reset_paths.tcl]
+  report_reset_paths $out
+  if { $::env(DESIGN_NICKNAME) ne $::env(DESIGN_NAME) } {
+    write_reset_models
+  }
+}
 close $out
 puts "Corner report written to $report_file"

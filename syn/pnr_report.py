@@ -14,7 +14,11 @@ CORNER_LINE = re.compile(
     r"^corner (?P<corner>\w+) (?P<check>setup|hold) worst_slack_ps (?P<worst>-?[\d.]+) "
     r"total_negative_slack_ps (?P<total>-?[\d.]+)$"
 )
-COUNT_LINE = re.compile(r"^(?P<key>signal_nets|unrouted_nets|hold_buffers) (?P<value>\d+)$")
+RESET_LINE = re.compile(
+    r"^corner (?P<corner>\w+) reset (worst_slack_ps (?P<worst>-?[\d.]+) )?endpoints (?P<count>\d+)$"
+)
+COUNT_KEYS = ("signal_nets", "unrouted_nets", "hold_buffers", "reset_paths_without_clear_arcs")
+COUNT_LINE = re.compile(rf"^(?P<key>{'|'.join(COUNT_KEYS)}) (?P<value>\d+)$")
 
 METRICS = {
     "std_cells": "finish__design__instance__count__stdcell",
@@ -54,19 +58,27 @@ def pick(metrics: dict, keys: dict[str, str], source: str) -> dict[str, float]:
     return values
 
 
-def read_corners(path: Path) -> tuple[dict[tuple[str, str], tuple[float, float]], dict[str, int]]:
+def read_corners(
+    path: Path,
+) -> tuple[dict[tuple[str, str], tuple[float, float]], dict[str, tuple[float | None, int]], dict[str, int]]:
+    """Setup and hold slack, reset path slack and endpoint count per corner, and the counts."""
     if not path.is_file():
         raise ReportError(f"missing report {path.name}")
     slacks = {}
+    resets = {}
     counts = {}
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         if not line.strip():
             continue
         corner = CORNER_LINE.match(line)
+        reset = RESET_LINE.match(line)
         count = COUNT_LINE.match(line)
         if corner:
             key = (corner["corner"], corner["check"])
             slacks[key] = (float(corner["worst"]), float(corner["total"]))
+        elif reset and (reset["worst"] is None) == (reset["count"] == "0"):
+            worst = None if reset["worst"] is None else float(reset["worst"])
+            resets[reset["corner"]] = (worst, int(reset["count"]))
         elif count:
             counts[count["key"]] = int(count["value"])
         else:
@@ -75,10 +87,12 @@ def read_corners(path: Path) -> tuple[dict[tuple[str, str], tuple[float, float]]
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise ReportError(f"{path.name} has no {check} figure at {corner}")
-    for key in ("signal_nets", "unrouted_nets", "hold_buffers"):
+        if corner not in resets:
+            raise ReportError(f"{path.name} has no reset path figure at {corner}")
+    for key in COUNT_KEYS:
         if key not in counts:
             raise ReportError(f"{path.name} has no {key} line")
-    return slacks, counts
+    return slacks, resets, counts
 
 
 def read_clock(path: Path) -> tuple[dict[str, tuple[float, float]], int]:
@@ -134,7 +148,7 @@ def main() -> int:
         finish = pick(load_json(args.logs / "6_report.json"), METRICS, "6_report.json")
         route = pick(load_json(args.logs / "5_2_route.json"), ROUTE_METRICS, "5_2_route.json")
         drc_entries = count_drc_entries(args.reports / "5_route_drc.rpt")
-        slacks, counts = read_corners(args.corner_report)
+        slacks, resets, counts = read_corners(args.corner_report)
         latencies, sinks = read_clock(args.clock_report)
     except ReportError as error:
         print(f"pnr_report: {args.build} {args.design}: {error}", file=sys.stderr)
@@ -165,6 +179,14 @@ def main() -> int:
         for check in ("setup", "hold"):
             worst, total = slacks[(corner, check)]
             print(f"  {check:<5} at {corner:<2} worst slack {worst:>10.1f} ps, total negative {total:.1f} ps")
+    for corner in CORNERS:
+        worst, endpoints = resets[corner]
+        if worst is None:
+            print(f"  reset at {corner:<2} no path found from rst_n through the clear arcs to an output")
+        else:
+            print(f"  reset at {corner:<2} worst slack {worst:>10.1f} ps, from rst_n through the clear arcs "
+                  f"to {endpoints} outputs")
+    print(f"  reset paths with the clear arcs off {counts['reset_paths_without_clear_arcs']:>4}")
 
     failures = []
     if route["drc_errors"] != 0 or drc_entries != 0:
@@ -174,6 +196,11 @@ def main() -> int:
     for (corner, check), (worst, _) in sorted(slacks.items()):
         if worst < 0.0:
             failures.append(f"negative {check} slack at {corner}")
+    for corner, (worst, _) in sorted(resets.items()):
+        if worst is None:
+            failures.append(f"no reset path timed at {corner}")
+        elif worst < 0.0:
+            failures.append(f"negative reset path slack at {corner}")
     if failures:
         print(f"  result                    FAIL ({', '.join(failures)})")
         return 1

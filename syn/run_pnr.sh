@@ -79,6 +79,10 @@ report() {
   mkdir -p "$summary"
   echo "run_pnr: reporting $nickname"
   VHC_CORNER_REPORT=$summary/$nickname.corners.txt run_script "$design" "$nickname" corner_report.tcl
+  # Time the reset paths of a top level of hardened units from the units' reset models
+  if [ "$design" = "$top" ] && [ "$build" != pc ]; then
+    VHC_CORNER_REPORT=$summary/$nickname.corners.txt run_script "$design" "$nickname" reset_report.tcl
+  fi
   VHC_CLOCK_REPORT=$summary/$nickname.clock.txt run_script "$design" "$nickname" clock_report.tcl
   python3 "$root/syn/pnr_report.py" \
     --reports "$work/reports/asap7/$nickname/base" \
