@@ -96,13 +96,21 @@ Port         Dir  Width  Description
 Reset
 -----
 
-While ``rst_n`` is low, and for two cycles after it rises while the deassertion is
-synchronized, the block accepts no transfer: ``s_axis_tready`` and ``pready`` are low,
-and ``m_axis_tvalid`` and ``irq`` are low. These outputs are guaranteed from the first
-rising edge of ``clk`` at which ``rst_n`` is low. Before that edge the internal reset may
-not have reached every flop, so a testbench that starts from random state checks them
-from that edge on. ``m_axis_tuser``, ``m_axis_tlast``, ``pslverr`` and ``prdata`` are
-known (0) from the same edge.
+From the second rising edge of ``clk`` at which ``rst_n`` is low until two cycles after
+``rst_n`` rises, while the deassertion is synchronized, the block accepts no transfer:
+``s_axis_tready`` and ``pready`` are low, and ``m_axis_tvalid`` and ``irq`` are low.
+``m_axis_tuser``, ``m_axis_tlast``, ``pslverr`` and ``prdata`` are known (0) from the
+same edge.
+
+The first rising edge of ``clk`` at which ``rst_n`` is low is not covered. ``rst_n``
+clears the block asynchronously and can fall just before that edge, before the clear
+has reached the output flops, so at that edge an output can still hold its value from
+before the reset or be changing. A neighbour must not rely on the outputs at the first
+edge, and the outcome of a transfer that appears to complete there is undefined. Layout
+sign-off checks at both corners that the path from ``rst_n`` through the asynchronous
+clears to these outputs fits in one cycle of ``clk`` with the port delays of the
+constraints. A testbench that starts from random state checks the outputs from the
+second edge on.
 
 Reset returns every register to its reset value, clears the counters and the interrupt
 status, empties every buffer and closes any open view without a packet. A packet that
