@@ -15,7 +15,8 @@ CORNER_LINE = re.compile(
     r"total_negative_slack_ps (?P<total>-?[\d.]+)$"
 )
 RESET_LINE = re.compile(
-    r"^corner (?P<corner>\w+) reset (worst_slack_ps (?P<worst>-?[\d.]+) )?endpoints (?P<count>\d+)$"
+    r"^corner (?P<corner>\w+) reset (worst_slack_ps (?P<worst>-?[\d.]+) )?"
+    r"endpoints (?P<count>\d+) of (?P<outputs>\d+)$"
 )
 COUNT_KEYS = ("signal_nets", "unrouted_nets", "hold_buffers", "reset_paths_without_clear_arcs")
 COUNT_LINE = re.compile(rf"^(?P<key>{'|'.join(COUNT_KEYS)}) (?P<value>\d+)$")
@@ -60,8 +61,8 @@ def pick(metrics: dict, keys: dict[str, str], source: str) -> dict[str, float]:
 
 def read_corners(
     path: Path,
-) -> tuple[dict[tuple[str, str], tuple[float, float]], dict[str, tuple[float | None, int]], dict[str, int]]:
-    """Setup and hold slack, reset path slack and endpoint count per corner, and the counts."""
+) -> tuple[dict[tuple[str, str], tuple[float, float]], dict[str, tuple[float | None, int, int]], dict[str, int]]:
+    """Setup and hold slack and the reset path figure (slack, outputs reached, outputs) per corner, and the counts."""
     if not path.is_file():
         raise ReportError(f"missing report {path.name}")
     slacks = {}
@@ -78,7 +79,7 @@ def read_corners(
             slacks[key] = (float(corner["worst"]), float(corner["total"]))
         elif reset and (reset["worst"] is None) == (reset["count"] == "0"):
             worst = None if reset["worst"] is None else float(reset["worst"])
-            resets[reset["corner"]] = (worst, int(reset["count"]))
+            resets[reset["corner"]] = (worst, int(reset["count"]), int(reset["outputs"]))
         elif count:
             counts[count["key"]] = int(count["value"])
         else:
@@ -180,12 +181,12 @@ def main() -> int:
             worst, total = slacks[(corner, check)]
             print(f"  {check:<5} at {corner:<2} worst slack {worst:>10.1f} ps, total negative {total:.1f} ps")
     for corner in CORNERS:
-        worst, endpoints = resets[corner]
+        worst, endpoints, outputs = resets[corner]
         if worst is None:
-            print(f"  reset at {corner:<2} no path found from rst_n through the clear arcs to an output")
+            print(f"  reset at {corner:<2} no path found from rst_n through the clear arcs to {outputs} outputs")
         else:
             print(f"  reset at {corner:<2} worst slack {worst:>10.1f} ps, from rst_n through the clear arcs "
-                  f"to {endpoints} outputs")
+                  f"to {endpoints} of {outputs} outputs")
     print(f"  reset paths with the clear arcs off {counts['reset_paths_without_clear_arcs']:>4}")
 
     failures = []
@@ -196,7 +197,7 @@ def main() -> int:
     for (corner, check), (worst, _) in sorted(slacks.items()):
         if worst < 0.0:
             failures.append(f"negative {check} slack at {corner}")
-    for corner, (worst, _) in sorted(resets.items()):
+    for corner, (worst, _, _) in sorted(resets.items()):
         if worst is None:
             failures.append(f"no reset path timed at {corner}")
         elif worst < 0.0:

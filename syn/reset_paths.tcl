@@ -17,7 +17,15 @@ proc reset_outputs {} {
       return [all_outputs]
     }
   }
-  return [get_ports $names]
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if { [llength $found] == 0 } {
+      error "no output $name in $::env(DESIGN_NAME)"
+    }
+    lappend ports {*}$found
+  }
+  return $ports
 }
 
 proc reset_paths { ends args } {
@@ -47,7 +55,7 @@ proc report_reset_paths { out } {
   foreach scene_name $::env(CORNERS) {
     set paths [reset_paths $ends -scenes $scene_name]
     if { [llength $paths] == 0 } {
-      puts $out "corner $scene_name reset endpoints 0"
+      puts $out "corner $scene_name reset endpoints 0 of [llength $ends]"
       puts "Reset paths at $scene_name: none found"
       continue
     }
@@ -58,10 +66,10 @@ proc report_reset_paths { out } {
         set worst $slack
       }
     }
-    puts $out [format "corner %s reset worst_slack_ps %.1f endpoints %d" \
-      $scene_name $worst [llength $paths]]
-    puts [format "Reset paths at %s: worst slack %.1f ps over %d outputs" \
-      $scene_name $worst [llength $paths]]
+    puts $out [format "corner %s reset worst_slack_ps %.1f endpoints %d of %d" \
+      $scene_name $worst [llength $paths] [llength $ends]]
+    puts [format "Reset paths at %s: worst slack %.1f ps at %d of %d outputs" \
+      $scene_name $worst [llength $paths] [llength $ends]]
     report_checks -from [get_ports rst_n] -to $ends -path_delay max -scenes $scene_name \
       -format full_clock_expanded -digits 1
   }
