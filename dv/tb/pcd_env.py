@@ -766,7 +766,7 @@ class PcdEnv:
         self.resets += 1
 
     async def _reset_pulse(self, cycles: int) -> None:
-        """Hold rst_n low, check the quiet outputs from the first edge, then release it."""
+        """Hold rst_n low, check the quiet outputs from the second edge in reset, then release it."""
         dut = self.dut
         dut.rst_n.value = 0
         self.in_reset = True

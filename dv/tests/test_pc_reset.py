@@ -56,7 +56,7 @@ async def busy_state(env: PcEnv) -> None:
 
 
 async def assert_reset(env: PcEnv, rng: random.Random) -> None:
-    """Pull rst_n low between clock edges, and check every output low from the next rising edge on."""
+    """Pull rst_n low between clock edges, and check every output low from the second rising edge in reset on."""
     dut = env.dut
     await FallingEdge(dut.clk)
     await Timer(rng.randrange(100, 900), unit="ps")
@@ -69,11 +69,14 @@ async def assert_reset(env: PcEnv, rng: random.Random) -> None:
     env.sink.check = False
     dut.rst_n.value = 0
     env.in_reset = True
-    for number in range(RESET_HOLD_CYCLES):
+
+    # Skip the first rising edge in reset, at which the outputs may still change, and check
+    # before each later edge what a neighbour samples there
+    for edge in range(2, RESET_HOLD_CYCLES + 2):
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         await ReadOnly()
-        env._check_outputs_low(f"reset cycle {number}")
+        env._check_outputs_low(f"rising edge {edge} in reset")
 
 
 async def release_with_access(env: PcEnv, rng: random.Random, delay: int) -> None:
@@ -155,7 +158,7 @@ async def check_after_reset(env: PcEnv) -> None:
 
 @cocotb.test()
 async def reset_from_random_state(dut):
-    """Outputs low from the first edge in reset after random initial state, then every register at reset."""
+    """Outputs low from the second edge in reset after random initial state, then every register at reset."""
     env = await started(dut)
     await check_reset_values(env)
     await env.configure(enable=True)

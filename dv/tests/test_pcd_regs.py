@@ -398,12 +398,14 @@ class PcdBench:
         self.log.info(f"bench: rst_n low in cycle {self.cycle}")
 
     async def hold_reset(self, cycles: int) -> None:
-        """Keep rst_n low for the given cycles; the outputs are low from the first edge on."""
-        for number in range(cycles):
+        """Keep rst_n low for the given cycles; the outputs are low from the second edge in reset on."""
+        # Skip the first rising edge in reset, at which the outputs may still change, and
+        # check before each later edge what a neighbour samples there
+        for edge in range(2, cycles + 2):
             await RisingEdge(self.dut.clk)
             await FallingEdge(self.dut.clk)
             await ReadOnly()
-            self.check_outputs_low(f"reset cycle {number}")
+            self.check_outputs_low(f"rising edge {edge} in reset")
 
     async def release_reset(self) -> None:
         """Raise rst_n between two edges; cycle release_cycle is the one in which it rises."""

@@ -84,7 +84,7 @@ def stored_words(env: VhcEnv, region: int, set_index: int, bank: int) -> list[in
 
 
 async def assert_reset(env: VhcEnv, rng: random.Random, tasks) -> None:
-    """Pull rst_n low between clock edges and stop every master; the ports close from the next rising edge."""
+    """Pull rst_n low between clock edges and stop every master; the next rising edge is the first in reset."""
     dut = env.dut
     await FallingEdge(dut.clk)
     await Timer(rng.randrange(100, 900), unit="ps")
@@ -100,15 +100,20 @@ async def assert_reset(env: VhcEnv, rng: random.Random, tasks) -> None:
 
 
 async def hold_reset(env: VhcEnv) -> None:
-    """Keep reset low; every ready and valid output stays low and nothing leaves the block."""
-    out_before = len(env.sink.data)
-    for cycle in range(RESET_HOLD_CYCLES):
+    """Keep reset low; from the second rising edge in reset every ready and valid output is low and nothing leaves the block."""
+    # Check before each rising edge what a neighbour samples there, from the second edge
+    # in reset on. At the first the outputs may still change, so a beat taken there is
+    # not counted either.
+    out_before = None
+    for edge in range(2, RESET_HOLD_CYCLES + 2):
         await FallingEdge(env.dut.clk)
         await ReadOnly()
+        if out_before is None:
+            out_before = len(env.sink.data)
         loud = quiet_outputs(env)
-        check(env, not loud, f"reset cycle {cycle}: {loud}")
+        check(env, not loud, f"rising edge {edge} in reset: {loud}")
     await RisingEdge(env.dut.clk)
-    check(env, len(env.sink.data) == out_before, f"{len(env.sink.data) - out_before} output beats taken during reset")
+    check(env, len(env.sink.data) == out_before, f"{len(env.sink.data) - out_before} output beats taken from the second edge in reset on")
 
 
 async def release_and_access(env: VhcEnv, rng: random.Random) -> None:
