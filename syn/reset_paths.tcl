@@ -60,18 +60,24 @@ proc report_reset_paths { out } {
       continue
     }
     set worst ""
+    set reached {}
     foreach path $paths {
       set slack [sta::time_sta_ui [$path slack]]
       if { $worst eq "" || $slack < $worst } {
         set worst $slack
       }
+      lappend reached [format "%s %.1f" [get_full_name [get_property $path endpoint]] $slack]
     }
     puts $out [format "corner %s reset worst_slack_ps %.1f endpoints %d of %d" \
       $scene_name $worst [llength $paths] [llength $ends]]
     puts [format "Reset paths at %s: worst slack %.1f ps at %d of %d outputs" \
       $scene_name $worst [llength $paths] [llength $ends]]
+    puts "Reset path slack in ps per output at $scene_name:"
+    foreach line [lsort -dictionary $reached] {
+      puts "  $line"
+    }
     report_checks -from [get_ports rst_n] -to $ends -path_delay max -scenes $scene_name \
-      -format full_clock_expanded -digits 1
+      -format full_clock_expanded -fields {input_pin} -digits 1
   }
 }
 
