@@ -144,11 +144,11 @@ The first rising edge of ``clk`` at which ``rst_n`` is low is not covered. ``rst
 clears the block asynchronously and can fall just before that edge, before the clear
 has reached the output flops, so at that edge an output can still hold its value from
 before the reset or be changing. A neighbour must not rely on the outputs at the first
-edge, and the outcome of a transfer that appears to complete there is undefined. Layout
-sign-off checks at both corners that the path from ``rst_n`` through the asynchronous
-clears to these outputs fits in one cycle of ``clk`` with the port delays of the
-constraints. A testbench that starts from random state checks the outputs from the
-second edge on.
+edge, and the outcome of a transfer that appears to complete there is undefined. The
+guarantee rests on the path from ``rst_n`` through the asynchronous clears to these
+outputs fitting in one cycle of ``clk`` with the port delays of the constraints, which
+the layout report checks at both corners. A testbench that starts from random state
+checks the outputs from the second edge on.
 
 Reset returns every piece of control state to its reset value. The FIFOs are emptied,
 so a view in progress is lost without a trailer and without being counted. Every

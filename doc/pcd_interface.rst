@@ -82,10 +82,9 @@ The first rising edge of ``clk`` at which ``rst_n`` is low is not covered. ``rst
 clears the block asynchronously and can fall just before that edge, before the clear
 has reached the output flops, so at that edge an output can still hold its value from
 before the reset or be changing. A neighbour must not rely on the outputs at the first
-edge, and the outcome of a transfer that appears to complete there is undefined. Layout
-sign-off checks at both corners that the path from ``rst_n`` through the asynchronous
-clears to these outputs fits in one cycle of ``clk`` with the port delays of the
-constraints.
+edge, and the outcome of a transfer that appears to complete there is undefined. The
+guarantee rests on the path from ``rst_n`` through the asynchronous clears to these
+outputs fitting in one cycle of ``clk`` with the port delays of the constraints.
 
 Reset returns every register to its reset value, clears the counters and the interrupt
 status, empties every buffer and closes any open view without output. A view that was
