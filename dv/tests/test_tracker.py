@@ -7,7 +7,6 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles
 
 from model import vhc_model as vm
@@ -26,6 +25,10 @@ DE_SMALL = SimConfig(build="de", num_conv=4)
 UNITS = ("badchan", "tracker")
 DRIFT_TARGET = 1e-4
 DRIFT_VIEWS = 200
+
+# Known issue: the drift target is missed with TRK_INTERVAL 3, leaving at most this
+# worst slice gain error after 200 views at 2 converters with 4 LSB rms injection noise
+INTERVAL_3_RESIDUAL = 5.2e-4
 GAIN_STEP = 0.005
 OFFSET_STEPS = (12.0, -10.0)
 OUTLIER_SHARE = 1e-3
@@ -150,6 +153,7 @@ async def drift_target(
     captured: bool = False,
     stuck: bool = False,
     outliers: float = 0.0,
+    known_residual: float | None = None,
 ) -> None:
     env = await started(dut)
     wall = time.monotonic()
@@ -216,7 +220,21 @@ async def drift_target(
         check(env, len(walks) <= skips <= len(walks) + scene.outliers, f"TRK_SKIP_CONV {skips} for {len(walks)} walks")
         check(env, scene.outliers > 0, "the seed gave no reference outlier")
     check(env, counts["TRK_SWAP"] == len(walks) > 0, f"TRK_SWAP {counts['TRK_SWAP']} for {len(walks)} walks")
-    check(env, worst_gain < DRIFT_TARGET, f"drift target missed: {100 * worst_gain:.5f}% after {DRIFT_VIEWS} views")
+
+    # A known miss is held to its stated figure, and every other check fails as usual
+    if known_residual is None:
+        check(env, worst_gain < DRIFT_TARGET, f"drift target missed: {100 * worst_gain:.5f}% after {DRIFT_VIEWS} views")
+    else:
+        verdict = "MISSED" if worst_gain >= DRIFT_TARGET else "met"
+        env.log.info(
+            f"tracker: drift target {verdict} ({label}): {100 * worst_gain:.5f}% is {worst_gain / DRIFT_TARGET:.2f} "
+            f"times the {100 * DRIFT_TARGET:.2f}% target; the known issue allows at most {100 * known_residual:.3f}%"
+        )
+        check(
+            env,
+            worst_gain <= known_residual,
+            f"worst gain residual {100 * worst_gain:.5f}% is above the known-issue figure {100 * known_residual:.3f}%",
+        )
     env.log.info(f"tracker: drift run took {time.monotonic() - wall:.0f} s of wall time")
     await env.finish()
 
@@ -267,8 +285,8 @@ async def drift_interval_1(dut):
 
 @cocotb.test()
 async def drift_interval_3(dut):
-    """As above with interval 3."""
-    await drift_target(dut, 3)
+    """As above with interval 3, a known miss held to its stated figure."""
+    await drift_target(dut, 3, known_residual=INTERVAL_3_RESIDUAL)
 
 
 @cocotb.test()
@@ -568,20 +586,10 @@ def test_drift_interval_1_de():
     _run(DE_TINY, "drift_interval_1", "tracker_drift_i1_de")
 
 
-INTERVAL_3_MISS = pytest.mark.xfail(
-    strict=True,
-    raises=AssertionError,
-    reason="known issue: with TRK_INTERVAL 3 each slice sees about 8 injection updates in 200 views, "
-    "and a step of 2^-2 leaves about 0.05% of a 0.5% gain step, above the 0.01% target",
-)
-
-
-@INTERVAL_3_MISS
 def test_drift_interval_3_se():
     _run(SE_TINY, "drift_interval_3", "tracker_drift_i3_se")
 
 
-@INTERVAL_3_MISS
 def test_drift_interval_3_de():
     _run(DE_TINY, "drift_interval_3", "tracker_drift_i3_de")
 
