@@ -364,9 +364,10 @@ is exact:
    full   = floor((scaled * G + 2^27) / 2^28)      (signed, LSB 1)
    VALUE  = min(max(full, -2^23), 2^23 - 1)        SAT_OUT when clipped
 
-``floor`` rounds towards minus infinity, so the additions round half up. The result
-is within 1 LSB of the real-valued ``(X - O/16 - o/16) * (g/2^23) * (G/2^22)``
-rounded to the nearest integer.
+``floor`` rounds towards minus infinity, so the additions round half up. A VALUE that
+is not saturated is within 1 LSB of the real-valued result
+``R = (X - O/16 - o/16) * (g/2^23) * (G/2^22)``, and a saturated one (SAT_OUT set) is
+within 1 LSB of R clipped to [-2^23, 2^23 - 1].
 
 BAD is set when the flat table is valid and B is set, or when the flat table is valid,
 B is clear and G lies outside [``GAIN_MIN``, ``GAIN_MAX``]. The latter case is counted

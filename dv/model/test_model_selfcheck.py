@@ -128,10 +128,10 @@ def test_random_within_one_lsb_of_float():
             slice_offset=rng.integers(0, 1 << 16, 4096), slice_gain=rng.integers(0, 1 << 24, 4096),
         )
         result = model.correct(view, tables)
-        stats.add(result.value, result.reference)
+        stats.add(result.value, result.reference, (result.words & vm.SMP_SAT_OUT) != 0)
     print(f"arithmetic: worst {stats.worst:.4f} LSB, {stats.off_by_one} samples off the rounded value by 1")
     assert stats.beyond == 0
-    assert stats.worst < 1.5
+    assert stats.worst <= 1.0
 
 
 # Framing and checks

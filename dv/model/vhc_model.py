@@ -4,7 +4,7 @@ from __future__ import annotations
 
 import zlib
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -1281,20 +1281,25 @@ def interpolate_rows(value: np.ndarray, needs: np.ndarray):
 
 @dataclass
 class FloatStats:
-    """Worst deviation of the integer result from the float64 reference."""
+    """Distance of the integer results from the real-valued result, computed in float64.
+
+    A saturated sample is judged against the real value clipped to the output range, and
+    every other sample against the real value itself. ``beyond`` counts samples more than
+    1 LSB from it, and ``off_by_one`` those that differ by 1 from the real value rounded.
+    """
 
     samples: int = 0
     worst: float = 0.0
     off_by_one: int = 0
     beyond: int = 0
-    notes: list = field(default_factory=list)
 
-    def add(self, value: np.ndarray, reference: np.ndarray) -> None:
-        clipped = np.clip(reference, VALUE_MIN, VALUE_MAX)
-        error = np.abs(value - clipped)
+    def add(self, value: np.ndarray, reference: np.ndarray, saturated: np.ndarray) -> None:
+        value = np.asarray(value, np.int64)
+        judged = np.where(saturated, np.clip(reference, VALUE_MIN, VALUE_MAX), reference)
+        error = np.abs(value - judged)
         rounded = np.abs(value - np.clip(np.floor(reference + 0.5), VALUE_MIN, VALUE_MAX))
         self.samples += int(value.size)
         if value.size:
             self.worst = max(self.worst, float(error.max()))
         self.off_by_one += int((rounded == 1).sum())
-        self.beyond += int((rounded > 1).sum())
+        self.beyond += int((error > 1.0).sum())

@@ -334,7 +334,9 @@ class VhcEnv:
         await self.check_counters()
         stats = self.scoreboard.float_stats
         if stats.beyond:
-            self.scoreboard.error(f"{stats.beyond} samples more than 1 LSB from the rounded float64 reference")
+            self.scoreboard.error(
+                f"{stats.beyond} samples more than 1 LSB from the float64 reference, worst {stats.worst:.4f} LSB"
+            )
         for problem in self.sink.protocol_errors:
             self.scoreboard.error(f"output stream: {problem}")
         self.log.info(f"env: {self.scoreboard.report()}")

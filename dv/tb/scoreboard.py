@@ -141,7 +141,8 @@ class Scoreboard:
         # Interpolated samples take a neighbour's value, so they have no float64 reference
         plain = (result.words & vm.SMP_INTERP) == 0
         received = vm.to_signed(got.astype(np.int64) & vm.SMP_VALUE_MASK, 24)
-        self.float_stats.add(received[plain], result.reference[plain])
+        saturated = (got & vm.SMP_SAT_OUT) != 0
+        self.float_stats.add(received[plain], result.reference[plain], saturated[plain])
 
     # Summary
 
@@ -151,5 +152,5 @@ class Scoreboard:
             f"{self.views_checked} views and {self.samples_checked} samples checked, "
             f"{self.sample_mismatches} samples differ, {len(self.errors)} errors; "
             f"float64 reference: worst {stats.worst:.4f} LSB over {stats.samples} samples, "
-            f"{stats.off_by_one} off the rounded value by 1, {stats.beyond} by more"
+            f"{stats.beyond} beyond 1 LSB, {stats.off_by_one} off the rounded value by 1"
         )

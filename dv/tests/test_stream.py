@@ -131,10 +131,10 @@ async def stream_tables(dut):
 
     stats = env.scoreboard.float_stats
     env.log.info(
-        f"stream: correction accuracy: worst {stats.worst:.4f} LSB from float64 over {stats.samples} samples, "
-        f"{stats.off_by_one} samples 1 LSB from the rounded value, {stats.beyond} beyond"
+        f"stream: TARGET correction accuracy: worst {stats.worst:.4f} LSB from float64 over {stats.samples} samples "
+        f"(limit 1 LSB), {stats.beyond} beyond 1 LSB, {stats.off_by_one} samples 1 LSB from the rounded value"
     )
-    assert stats.beyond == 0 and stats.worst < 1.5, "correction accuracy target missed"
+    assert stats.beyond == 0 and stats.worst <= 1.0, f"correction accuracy target missed: worst {stats.worst:.4f} LSB"
     assert env.model.counts[vm.EV["GAIN_CLAMP"]] > 0
 
 
