@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles
 from model import vhc_model as vm
 from tb.axi import RESP_OKAY, RESP_SLVERR
 from tb.converters import Converters, Residuals, format_residuals
-from tb.env import VhcEnv
+from tb.env import AXI_BURST, VhcEnv
 from tb.runner import SimConfig, run_test
 from test_capture import CaptureBench
 
@@ -100,7 +100,11 @@ async def slice_table(env: VhcEnv, set_index: int, bank: int | None = None) -> t
     """Offsets and gains of one set's half of a slice bank (the active one unless told), read over AXI."""
     if bank is None:
         bank = env.model.active[vm.TBL_SLICE]
-    beats = await env.axi_read(vm.table_address(vm.REGION_SLICE, set_index, bank, 0), vm.NUM_SLICES * env.num_conv)
+    beats = []
+    entries = vm.NUM_SLICES * env.num_conv
+    for first in range(0, entries, AXI_BURST):
+        address = vm.table_address(vm.REGION_SLICE, set_index, bank, first)
+        beats += await env.axi_read(address, min(AXI_BURST, entries - first))
     check(env, all(resp == RESP_OKAY for _, resp in beats), "slice table read not OKAY")
     words = np.array([data for data, _ in beats], dtype=np.int64)
     return words & vm.SLICE_OFFSET_MASK, words >> vm.SLICE_GAIN_SHIFT & vm.SLICE_GAIN_MASK

@@ -113,11 +113,11 @@ the product, any even number down to 2 for tests and reduced-size layout).
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Correction accuracy | within 1 LSB of a float64 model | worst 0.51 LSB, none beyond 1 LSB | `make test` (`test_stream.py`, tables) |
+| Correction accuracy | within 1 LSB of a float64 model | worst 0.51 LSB from the real-valued result, SE and DE at 4 converters, none beyond 1 LSB | `make test` (`test_stream.py`, tables, and the end-of-test check of every top-level test) |
 | Throughput | full rate with 10% random output stalls, input ready never low, no view lost | 0.80 beats per cycle in, input ready high in every cycle, every view out, SE and DE at 512 converters | `make test` (`test_stream.py`, throughput) |
 | Reciprocal accuracy | relative error below 2^-22 | worst 2^-23.68 over 138,448 operands | `make test` (`dv/units/recip`) |
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
-| Drift tracking | 0.5% slice gain step below 0.01% within 200 views | with `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) worst slice after 200 views, 0.0017% with a stuck reference and outliers. With `TRK_INTERVAL` 3: 0.051%, missed (see known issues) | `make test` (`test_tracker.py`) |
+| Drift tracking | 0.5% slice gain step below 0.01% within 200 views | worst slice after 200 views with 4 LSB rms injection noise. With `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) at 2 converters, 0.0017% with a stuck reference and outliers at 4 converters. With `TRK_INTERVAL` 3, missed: 0.0512% (SE) and 0.0515% (DE) at 2 converters, 0.0527% (SE) and 0.0526% (DE) at 512 converters (see known issues) | `make test` (`test_tracker.py`: `test_drift_interval_1_*`, `test_drift_stuck_and_outliers_*`, `test_drift_interval_3_*`). The 512-converter figures come from one run per build of the same case outside the suite |
 | AXI read wait of an active bank | within the bounds of the specification (1,047 cycles with the output always ready, 2,498 under any output stalls) | worst 1,031 cycles with the output ready, 2,364 (SE) and 2,343 (DE) with a full queue meeting a full-rate burst, at 512 converters | `make test` (`test_corner_cases.py`) |
 | Coverage | 90% of lines and branches, every cover point hit | 100% of 2,227 lines and 984 branches after 11 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
@@ -181,9 +181,11 @@ earlier files as history.
   warns that some arcs of the fast XOR cells have no match in the slow library. The hold
   figures at BC rest on those libraries as they are.
 - The drift target is missed with `TRK_INTERVAL` 3. Each slice then gets about 8
-  injection updates in 200 views, and a step of 2^-2 leaves 0.051% of a 0.5% gain step
-  against the 0.01% target (`test_drift_interval_3_se` and `_de`, which stay in the
-  suite as expected failures). The target is met with `TRK_INTERVAL` 1.
+  injection updates in 200 views, and a step of 2^-2 leaves up to 0.052% of a 0.5% gain
+  step against the 0.01% target, at 2 converters with 4 LSB rms injection noise.
+  `test_drift_interval_3_se` and `_de` assert that figure and fail on any other check
+  as usual. At 512 converters with the same noise it is 0.053%, from one run per build
+  outside the suite. The target is met with `TRK_INTERVAL` 1.
 - The drift target holds only with injection noise below about 20 LSB rms. The tests use
   4 LSB, and realistic shot noise would leave about 0.07% even with `TRK_INTERVAL` 1.
 - Two planted faults are waived because no port shows their effect: M013 (a reciprocal
