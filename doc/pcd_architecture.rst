@@ -11,7 +11,7 @@ multiplier enable.
 
     AXIS in ─> ingest ─> pileup ─> repair ─> stencil ─> matrix ─> egress ─> AXIS out
      (64b)     framing,  rate u,   invalid   FIFO 64,   M C' -    FIFO 512   (128b)
-               CRC-32,   curves,   pixels    3 row      K S,      beats
+               CRC-32,   curves,   pixels    4 row      K S,      beats
                checks    C x k     from row  slots,     round,
                   ▲                neighbours sums      saturate     │
                   └── credit A (stencil FIFO) ┘ ▲ └── credit B ──────┘
@@ -34,7 +34,7 @@ Unit                  Job                                                       
 ``vhc_pcd_repair``    Validity, replacement from the row neighbours, events     3 for a
                       by cause                                                  header or
                                                                                 trailer
-``vhc_pcd_stencil``   Input FIFO, three row slots, neighbour window, sums       6 from pop
+``vhc_pcd_stencil``   Input FIFO, four row slots, neighbour window, sums        6 from pop
                       with substitution, drain of a view's last row, credit B   to issue
 ``vhc_pcd_matrix``    M C' - K S, rounding and saturation                       7
 ``vhc_pcd_egress``    Output FIFO, output beats, credit return                  2 to 3
@@ -83,13 +83,13 @@ takes one add and no search.
 Stencil
 -------
 
-Rows are numbered continuously across views, and row g is kept in slot g mod 3. Popping
+Rows are numbered continuously across views, and row g is kept in slot g mod 4. Popping
 pixel (r, c) with r >= 1 writes it to its slot and issues output (r - 1, c) in the same
 cycle, reading the pixel above it from slot g - 2 and its right neighbour from slot g - 1.
 The popped pixel is the one below. The centre row's left and centre values travel in a
-shift register, and the first pixel of each row is held in one of two registers chosen
-by the row's parity, so that no slot is read twice in a cycle. Each slot is a 1R1W RAM
-of ``MAX_ROW_LEN`` entries of 148 bits (C', the raw C0 and the flags).
+shift register, and the first pixel of each row is also held in a register of its slot,
+so that no slot is read twice in a cycle. Each slot is a 1R1W RAM of ``MAX_ROW_LEN``
+entries of 148 bits (C', the raw C0 and the flags).
 
 A trailer starts the drain of the outputs its view still owes: the rest of the row above
 after a short last row, then the received pixels of the last row. The FIFO entry of each
@@ -98,19 +98,23 @@ there, so the drain starts in the cycle the trailer pops. Headers and trailers t
 while a drain runs wait in an eight-entry queue and are issued in order after it, so a
 view of zero or one pixel does not block the FIFO. Pixels of the next views' first rows
 may pop during the drain, because they issue nothing. Such a pixel waits only while the
-ownership rule below holds it, with one more column of wait at column 0 because of the
-first-pixel register.
+ownership rule below holds it.
 
-Three slots are not enough in one case: a view whose last row is short, then a view
-shorter than a row, then a full view. The full view's first row then waits for the first
-view's drain, and input ready falls for up to a few hundred cycles at ``MAX_ROW_LEN`` 512.
-A fourth slot would remove the wait for that pattern, but not for two such views in a
-row.
+After a view whose last row is short, the drain reads the first columns of the view's
+last two rows until it ends, and a view shorter than a row that follows holds a third slot
+until its own drain. The fourth slot takes the first row of the next view, whose pixels
+wait only until the drain has passed their columns of the short view's second last row,
+which it does before they arrive. Two or more views shorter than a row after a short last
+row take more slots than there are. The first row of the full view after them then waits
+for the short view's drain to end, and ``s_axis_tready`` falls for up to about 450 cycles
+at ``MAX_ROW_LEN`` 512.
 
-Ownership of a slot entry follows one rule: pixel (r, c) is written only after output
-(r - 2, c) has been issued, because that output is the entry's last reader. The checker
-keeps a row tag per entry and asserts the rule, and that no slot sees two reads or two
-writes in one cycle.
+Ownership of a slot entry follows one rule: pixel (g, c) of global row g is written only
+after output (g - 3, c) has been issued, because that output is the last reader of the
+entry that it overwrites. The first-pixel register that it overwrites was last read by
+output (g - 4, 0). A pixel below a view's first row issues output (g - 1, c) itself, so
+the rule holds back only first-row pixels. The checker keeps a row tag per entry and
+asserts the rule, and that no slot sees two reads or two writes in one cycle.
 
 Credits
 -------
@@ -147,7 +151,7 @@ Storage                      Size at the default parameters    Form
 ===========================  ================================  ===========================
 Pixel banks                  2 x 8,192 x 26 bits               4 fakeram7_2048x39 per set
 Curve banks                  2 x 256 x 144 bits                1 fakeram7_256x256 per set
-Row slots                    3 x 512 x 148 bits                1R1W register files
+Row slots                    4 x 512 x 148 bits                1R1W register files
 Stencil input FIFO           64 x 192 bits                     1R1W register file
 Stencil header and trailer   8 entries                         flops
 queue

@@ -50,7 +50,7 @@ module vhc_pcd_stencil
   // Pop decision
   logic                                                 credit_ok;
   logic               [   PCD_SLOT_W-1:0]               rows_ahead;
-  logic               [   PCD_SLOT_W-1:0]               head_rows_ahead;
+  logic               [     PCD_SLOT_W:0]               head_rows_ahead;
   logic                                                 issue_row_closed;
   logic                                                 issue_column_passed;
   logic                                                 row_zero_wait;
@@ -62,7 +62,6 @@ module vhc_pcd_stencil
   logic                                                 pop_pixel;
   logic                                                 pop_stream;
   logic               [   PCD_SLOT_W-1:0]               write_slot;
-  logic                                                 write_parity;
 
   // Issue decision
   logic                                                 drain_issue;
@@ -86,7 +85,6 @@ module vhc_pcd_stencil
 
   // Pop side state
   logic               [   PCD_SLOT_W-1:0]               pop_slot;
-  logic                                                 pop_parity;
   logic               [   PCD_GEOM_W-1:0]               view_drain_count;
 
   // Frame queue
@@ -115,7 +113,6 @@ module vhc_pcd_stencil
   logic               [   PCD_GEOM_W-1:0]               issue_index;
   logic                                                 issue_row_zero;
   logic               [   PCD_SLOT_W-1:0]               issue_slot;
-  logic                                                 issue_parity;
   logic               [     CREDIT_W-1:0]               credit_count;
 
   // Slot ports, stage s1
@@ -125,7 +122,7 @@ module vhc_pcd_stencil
   logic               [     COLUMN_W-1:0]               write_column_s1;
   pcd_slot_word_t                                       write_word_s1;
   logic                                                 first_write_s1;
-  logic                                                 first_parity_s1;
+  logic               [   PCD_SLOT_W-1:0]               first_slot_s1;
 
   // Issued items, stages s1 to s3
   logic                                                 issue_valid_s1;
@@ -194,19 +191,18 @@ module vhc_pcd_stencil
 
   // Decide the pop
   // A header or trailer waits in the frame queue while issues are owed before it, so the
-  // pixels of a later view's first row still pop. Such a pixel writes the entry of the row three
-  // before it, whose last reader is output (g - 2, c), so it waits until the issue has passed
-  // that output or closed its row. A first pixel waits one column more, because the window
-  // reads the first pixel of row g - 2 from a register that this pop overwrites two cycles on.
-  // Any other pixel issues, so it waits for everything queued before it.
+  // pixels of a later view's first row still pop. Such a pixel overwrites the row four before
+  // it, whose entry in column c is last read by output (g - 3, c), so it waits until the issue has
+  // passed that output or closed its row. Any other pixel issues, so it waits for everything
+  // queued before it.
   assign credit_ok = credit_count != '0;
   assign rows_ahead = pcd_slot_distance(pop_slot, issue_slot);
-  assign head_rows_ahead = rows_ahead + PCD_SLOT_W'(head_column_zero);
+  assign head_rows_ahead = {1'b0, rows_ahead} + (PCD_SLOT_W + 1)'(head_column_zero);
   assign issue_row_closed = issue_column == '0;
-  assign issue_column_passed = head_column_zero ? (issue_column > COLUMN_W'(1))
-      : (PCD_GEOM_W'(issue_column) > head.column);
-  assign row_zero_wait = (head_rows_ahead == PCD_SLOT_W'(3))
-      || (head_rows_ahead == PCD_SLOT_W'(2) && !issue_row_closed && !issue_column_passed);
+  assign issue_column_passed = PCD_GEOM_W'(issue_column) > head.column;
+  assign row_zero_wait = (head_rows_ahead == (PCD_SLOT_W + 1)'(PCD_ROW_SLOTS))
+      || (head_rows_ahead == (PCD_SLOT_W + 1)'(PCD_ROW_SLOTS - 1) && !issue_row_closed
+      && !issue_column_passed);
 
   always_comb begin
     if (head_header) begin
@@ -228,7 +224,6 @@ module vhc_pcd_stencil
 
   // Pick the slot of the popped pixel
   assign write_slot = head_column_zero ? pcd_slot_next(pop_slot) : pop_slot;
-  assign write_parity = head_column_zero ? !pop_parity : pop_parity;
 
   // Decide the issue
   // The drain goes first, then the frames queued behind it in order. A trailer that pops with
@@ -281,7 +276,6 @@ module vhc_pcd_stencil
     issue_item.index = issue_index;
     issue_item.centre_slot = issue_centre_slot;
     issue_item.above_slot = issue_above_slot;
-    issue_item.first_parity = issue_row_start ? !issue_parity : issue_parity;
     issue_item.left_missing = issue_row_start;
     issue_item.right_missing = issue_column_last || issue_last_drained;
     issue_item.above_missing = issue_row_zero;
@@ -318,11 +312,9 @@ module vhc_pcd_stencil
   // Track rows on the pop side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_slot   <= SLOT_LAST;
-      pop_parity <= 1'b1;
+      pop_slot <= SLOT_LAST;
     end else if (pop_pixel && head_column_zero) begin
-      pop_slot   <= write_slot;
-      pop_parity <= write_parity;
+      pop_slot <= write_slot;
     end
   end
 
@@ -426,11 +418,9 @@ module vhc_pcd_stencil
   // Track rows on the issue side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_slot   <= SLOT_LAST;
-      issue_parity <= 1'b1;
+      issue_slot <= SLOT_LAST;
     end else if (issue_pixel && issue_row_start) begin
-      issue_slot   <= issue_centre_slot;
-      issue_parity <= !issue_parity;
+      issue_slot <= issue_centre_slot;
     end
   end
 
@@ -466,11 +456,11 @@ module vhc_pcd_stencil
     if (pop_pixel) begin
       write_column_s1 <= head.column[COLUMN_W-1:0];
       write_word_s1   <= head_word;
-      first_parity_s1 <= write_parity;
+      first_slot_s1   <= write_slot;
     end
   end
 
-  // Store rows in three slots
+  // Store rows in four slots
   for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot
     logic [WORD_W-1:0] read_data;
 
@@ -527,7 +517,7 @@ module vhc_pcd_stencil
       .clk                 (clk),
       .rst_n               (rst_n),
       .first_write_s1      (first_write_s1),
-      .first_parity_s1     (first_parity_s1),
+      .first_slot_s1       (first_slot_s1),
       .first_word_s1       (write_word_s1),
       .issue_valid_s3      (issue_valid_s3),
       .issue_item_s3       (issue_item_s3),

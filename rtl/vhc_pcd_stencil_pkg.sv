@@ -47,7 +47,6 @@ package vhc_pcd_stencil_pkg;
     logic [PCD_GEOM_W-1:0] index;
     logic [PCD_SLOT_W-1:0] centre_slot;
     logic [PCD_SLOT_W-1:0] above_slot;
-    logic                  first_parity;
     logic                  left_missing;
     logic                  right_missing;
     logic                  above_missing;
@@ -65,7 +64,7 @@ package vhc_pcd_stencil_pkg;
     return (slot == '0) ? PCD_SLOT_W'(PCD_ROW_SLOTS - 1) : slot - 1'b1;
   endfunction
 
-  // Rows from the earlier slot's row to the later one's, when they are at most two apart
+  // Rows from the earlier slot's row to the later one's, when they are at most three apart
   function automatic logic [PCD_SLOT_W-1:0] pcd_slot_distance(input logic [PCD_SLOT_W-1:0] later,
                                                               input logic [PCD_SLOT_W-1:0] earlier);
     return (later >= earlier) ? later - earlier : later + PCD_SLOT_W'(PCD_ROW_SLOTS) - earlier;

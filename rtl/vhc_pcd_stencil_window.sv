@@ -7,9 +7,9 @@ module vhc_pcd_stencil_window
     input logic clk,
     input logic rst_n,
 
-    input logic           first_write_s1,
-    input logic           first_parity_s1,
-    input pcd_slot_word_t first_word_s1,
+    input logic                            first_write_s1,
+    input logic           [PCD_SLOT_W-1:0] first_slot_s1,
+    input pcd_slot_word_t                  first_word_s1,
 
     input logic                                   issue_valid_s3,
     input pcd_stencil_issue_t                     issue_item_s3,
@@ -38,7 +38,7 @@ module vhc_pcd_stencil_window
   } view_fields_t;
 
   // Window state
-  pcd_slot_word_t                  first_words    [2];
+  pcd_slot_word_t                  first_words    [PCD_ROW_SLOTS];
   pcd_slot_word_t                  window_left;
   pcd_slot_word_t                  window_centre;
   view_fields_t                    view_s3;
@@ -65,12 +65,12 @@ module vhc_pcd_stencil_window
   pair_sum_t                       above_below_s5;
   pcd_sum_t                        sum_s5;
 
-  // Keep the first pixel of the last two rows
+  // Keep the first pixel of each slot's row
   // A row's first pixel is the centre of its first output, whose right neighbour comes from
   // the same slot in the same cycle, so it is kept here rather than read.
   always_ff @(posedge clk) begin
     if (first_write_s1) begin
-      first_words[first_parity_s1] <= first_word_s1;
+      first_words[first_slot_s1] <= first_word_s1;
     end
   end
 
@@ -92,7 +92,7 @@ module vhc_pcd_stencil_window
   end
 
   // Gather the centre and its neighbours
-  assign centre_s3 = issue_item_s3.left_missing ? first_words[issue_item_s3.first_parity]
+  assign centre_s3 = issue_item_s3.left_missing ? first_words[issue_item_s3.centre_slot]
       : window_centre;
   assign neighbour_s3[LEFT] = window_left;
   assign neighbour_s3[RIGHT] = slot_word_s3[issue_item_s3.centre_slot];

@@ -321,8 +321,7 @@ module pcd_stencil_fv
   tag_t                  written_tag;
   logic [PCD_SLOT_W-1:0] written_slot;
   tag_t                  entry_tag    [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  tag_t                  first_tag    [            2];
-  logic                  first_parity;
+  tag_t                  first_tag    [PCD_ROW_SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -344,7 +343,7 @@ module pcd_stencil_fv
       entry_tag[written_slot][written_tag.column] <= written_tag;
     end
     if (rst_n && u_stencil.first_write_s1) begin
-      first_tag[u_stencil.first_parity_s1] <= written_tag;
+      first_tag[u_stencil.first_slot_s1] <= written_tag;
     end
   end
 
@@ -358,6 +357,9 @@ module pcd_stencil_fv
         assert (u_stencil.write_column_s1 == written_tag.column);
       end
       assert (u_stencil.first_write_s1 == (written && (written_tag.column == '0)));
+      if (u_stencil.first_write_s1) begin
+        assert (u_stencil.first_slot_s1 == written_slot);
+      end
     end
   end
 
@@ -390,7 +392,7 @@ module pcd_stencil_fv
       end
     end
     if (rst_n && first_s3) begin
-      assert (first_tag[issue_s3.first_parity] == issue_tag_s3);
+      assert (first_tag[issue_s3.centre_slot] == issue_tag_s3);
     end
   end
 

@@ -31,7 +31,7 @@ bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
     .slot_write_s1        (slot_write_s1),
     .write_column_s1      (write_column_s1),
     .first_write_s1       (first_write_s1),
-    .first_parity_s1      (first_parity_s1),
+    .first_slot_s1        (first_slot_s1),
     .issue_valid_s1       (issue_valid_s1),
     .issue_item_s1        (issue_item_s1),
     .issue_valid_s3       (issue_valid_s3),

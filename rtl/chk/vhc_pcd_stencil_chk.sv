@@ -45,7 +45,7 @@ module vhc_pcd_stencil_chk
     input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
     input logic [     COLUMN_W-1:0]               write_column_s1,
     input logic                                   first_write_s1,
-    input logic                                   first_parity_s1,
+    input logic [   PCD_SLOT_W-1:0]               first_slot_s1,
 
     input logic                                   issue_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
@@ -61,7 +61,7 @@ module vhc_pcd_stencil_chk
     input pcd_stencil_item_t stencil_matrix_item
 );
 
-  // Items in flight are bounded by the input FIFO, two rows and the pipeline
+  // Items in flight are bounded by the input FIFO, three rows and the pipeline
   localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 128);
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
@@ -165,7 +165,7 @@ module vhc_pcd_stencil_chk
   // verilator lint_on UNUSEDSIGNAL
   logic           [   PCD_SLOT_W-1:0] above_slot_s1;
   logic           [      TOTAL_W-1:0] slot_row              [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  logic           [      TOTAL_W-1:0] first_row             [            2];
+  logic           [      TOTAL_W-1:0] first_row             [PCD_ROW_SLOTS];
   logic           [PCD_ROW_SLOTS-1:0] expected_reads_s1;
   logic           [PCD_ROW_SLOTS-1:0] expected_writes_s1;
   logic           [       WAIT_W-1:0] drain_wait;
@@ -273,9 +273,8 @@ module vhc_pcd_stencil_chk
   assign last_issue_row = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
   assign last_issue_column = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].column;
 
-  // A first-row pixel in column c overwrites the entry that output (g - 2, c) reads last. In
-  // column 0 the output in column 1 must have issued too, because of the first-pixel register.
-  assign owner_column = (pop_place.column == '0) ? PCD_GEOM_W'(1) : pop_place.column;
+  // A first-row pixel in column c overwrites the entry that output (g - 3, c) reads last
+  assign owner_column = pop_place.column;
 
   // The right neighbour of an issued pixel, if it was received, always arrived before the item
   // that released the issue
@@ -351,7 +350,7 @@ module vhc_pcd_stencil_chk
     if (!checks_off && write_expect_s1.valid) begin
       slot_row[write_expect_s1.slot][write_expect_s1.column] <= write_expect_s1.global_row;
       if (write_expect_s1.column == '0) begin
-        first_row[write_expect_s1.global_row[0]] <= write_expect_s1.global_row;
+        first_row[write_expect_s1.slot] <= write_expect_s1.global_row;
       end
     end
   end
@@ -493,9 +492,9 @@ module vhc_pcd_stencil_chk
   assert property (@(posedge clk) disable iff (checks_off)
       first_write_s1 == (write_expect_s1.valid && write_expect_s1.column == '0));
 
-  first_pixel_parity :
+  first_pixel_slot :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 |-> first_parity_s1 == write_expect_s1.global_row[0]);
+      first_write_s1 |-> first_slot_s1 == write_expect_s1.slot);
 
   slot_reads_as_expected :
   assert property (@(posedge clk) disable iff (checks_off) slot_read_s1 == expected_reads_s1);
@@ -528,8 +527,8 @@ module vhc_pcd_stencil_chk
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s3.valid && read_expect_s3.column == '0 |->
-      issue_item_s3.first_parity == read_expect_s3.global_row[0]
-      && first_row[issue_item_s3.first_parity] == read_expect_s3.global_row);
+      issue_item_s3.centre_slot == read_expect_s3.slot
+      && first_row[issue_item_s3.centre_slot] == read_expect_s3.global_row);
 
   for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot_collision
     no_read_write_collision :
@@ -588,10 +587,10 @@ module vhc_pcd_stencil_chk
   frame_push_with_room :
   assert property (@(posedge clk) disable iff (checks_off) frame_push |-> frame_room);
 
-  // Pops stay within two rows of the issues, which the slot distance relies on
+  // Pops stay within three rows of the issues, which the slot distance relies on
   pop_rows_ahead_bounded :
   assert property (@(posedge clk) disable iff (checks_off)
-      issued_pixels != '0 |-> last_pop_row - last_issue_row <= 2);
+      issued_pixels != '0 |-> last_pop_row - last_issue_row <= PCD_ROW_SLOTS - 1);
 
   // Progress: a drain, a queued frame and the head move whenever credit allows
   drain_issues_with_credit :
@@ -612,8 +611,9 @@ module vhc_pcd_stencil_chk
   first_row_waits_only_for_owner :
   assert property (@(posedge clk) disable iff (checks_off)
       head_valid && head_is_pixel && head.row_zero && !head_pop |-> issued_pixels != '0
-      && (pop_place.global_row - last_issue_row > 2
-      || (pop_place.global_row - last_issue_row == 2 && last_issue_column < owner_column)));
+      && (pop_place.global_row - last_issue_row > PCD_ROW_SLOTS - 1
+      || (pop_place.global_row - last_issue_row == PCD_ROW_SLOTS - 1
+      && last_issue_column < owner_column)));
 
   drain_bounded :
   assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);

@@ -21,7 +21,7 @@ module vhc_pcd_stencil_proof_chk
     input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
     input logic [     COLUMN_W-1:0]               write_column_s1,
     input logic                                   first_write_s1,
-    input logic                                   first_parity_s1,
+    input logic [   PCD_SLOT_W-1:0]               first_slot_s1,
 
     input logic               issue_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
@@ -33,7 +33,7 @@ module vhc_pcd_stencil_proof_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  // Items between pop and issue are bounded by two rows, the frames queued and the pipeline
+  // Items between pop and issue are bounded by three rows, the frames queued and the pipeline
   localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 64);
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
@@ -92,7 +92,7 @@ module vhc_pcd_stencil_proof_chk
   logic       [PCD_SLOT_W-1:0] written_slot;
   tag_t                        entry_tag     [PCD_ROW_SLOTS] [MAX_ROW_LEN];
   logic                        entry_known   [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  tag_t                        first_tag     [            2];
+  tag_t                        first_tag     [PCD_ROW_SLOTS];
   logic       [   TOTAL_W-1:0] popped_total;
   logic       [   TOTAL_W-1:0] issued_total;
   popped_t                     popped_queue  [  QUEUE_DEPTH];
@@ -199,7 +199,7 @@ module vhc_pcd_stencil_proof_chk
       entry_tag[written_slot][written_tag.column] <= written_tag;
     end
     if (first_write_s1) begin
-      first_tag[first_parity_s1] <= written_tag;
+      first_tag[first_slot_s1] <= written_tag;
     end
   end
 
@@ -265,6 +265,10 @@ module vhc_pcd_stencil_proof_chk
   assert property (@(posedge clk) disable iff (checks_off)
       first_write_s1 == (written && written_tag.column == '0));
 
+  first_write_to_own_slot :
+  assert property (@(posedge clk) disable iff (checks_off)
+      first_write_s1 |-> first_slot_s1 == written_slot);
+
   // Slot ownership: every read finds the neighbour that the issued pixel needs
   issue_slots_follow_rows :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -289,7 +293,7 @@ module vhc_pcd_stencil_proof_chk
 
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_s3 |-> first_tag[issue_item_s3.first_parity] == issue_tag_s3);
+      first_s3 |-> first_tag[issue_item_s3.centre_slot] == issue_tag_s3);
 
   // No slot is read and written at one entry in a cycle
   for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_collision
