@@ -11,8 +11,8 @@ multiplier enable.
 
     AXIS in ─> ingest ─> pileup ─> repair ─> stencil ─> matrix ─> egress ─> AXIS out
      (64b)     framing,  rate u,   invalid   FIFO 64,   M C' -    FIFO 512   (128b)
-               CRC-32,   curves,   pixels    4 row      K S,      beats
-               checks    C x k     from row  slots,     round,
+               CRC-32,   curves,   pixels    pixel      K S,      beats
+               checks    C x k     from row  ring,      round,
                   ▲                neighbours sums      saturate     │
                   └── credit A (stencil FIFO) ┘ ▲ └── credit B ──────┘
     APB4 ─> ctrl: registers, counters, interrupt
@@ -34,7 +34,7 @@ Unit                  Job                                                       
 ``vhc_pcd_repair``    Validity, replacement from the row neighbours, events     3 for a
                       by cause                                                  header or
                                                                                 trailer
-``vhc_pcd_stencil``   Input FIFO, four row slots, neighbour window, sums        6 from pop
+``vhc_pcd_stencil``   Input FIFO, pixel ring, neighbour window, sums            6 from pop
                       with substitution, drain of a view's last row, credit B   to issue
 ``vhc_pcd_matrix``    M C' - K S, rounding and saturation                       7
 ``vhc_pcd_egress``    Output FIFO, output beats, credit return                  2 to 3
@@ -83,13 +83,18 @@ takes one add and no search.
 Stencil
 -------
 
-Rows are numbered continuously across views, and row g is kept in slot g mod 4. Popping
-pixel (r, c) with r >= 1 writes it to its slot and issues output (r - 1, c) in the same
-cycle, reading the pixel above it from slot g - 2 and its right neighbour from slot g - 1.
-The popped pixel is the one below. The centre row's left and centre values travel in a
-shift register, and the first pixel of each row is also held in a register of its slot,
-so that no slot is read twice in a cycle. Each slot is a 1R1W RAM of ``MAX_ROW_LEN``
-entries of 148 bits (C', the raw C0 and the flags).
+Popped pixels are stored one after another, across views, in a ring of
+2 x ``MAX_ROW_LEN`` + 64 entries of 148 bits (C', the raw C0 and the flags). Within a
+view each row starts one pitch after the row above it, where the pitch is ``ROW_LEN``
+rounded up to an even number, so a row of odd length leaves one entry unused. Popping
+pixel (r, c) with r >= 1 writes it to the ring and issues output (r - 1, c) in the same
+cycle, reading the pixel above it one pitch back and its right neighbour from the next
+entry. The popped pixel is the one below. Because the pitch is even, the two reads fall
+in entries of different parity, and the ring is kept as two 1R1W RAMs by address parity,
+so no RAM is read twice in a cycle. The centre row's left and centre values travel in a
+shift register. The first pixel of each row is needed in the same cycle as its above
+neighbour, from the same RAM, so it is also held in one of eight registers, chosen by the
+row's number across views modulo 8.
 
 A trailer starts the drain of the outputs its view still owes: the rest of the row above
 after a short last row, then the received pixels of the last row. The FIFO entry of each
@@ -97,24 +102,26 @@ item records, from the pushes before it, how many outputs the view would owe if 
 there, so the drain starts in the cycle the trailer pops. Headers and trailers that pop
 while a drain runs wait in an eight-entry queue and are issued in order after it, so a
 view of zero or one pixel does not block the FIFO. Pixels of the next views' first rows
-may pop during the drain, because they issue nothing. Such a pixel waits only while the
-ownership rule below holds it.
+may pop during the drain, because they issue nothing, and are written to the ring behind
+the entries that the drain still reads. Such a pixel waits only while the ownership rules
+below hold it.
 
-After a view whose last row is short, the drain reads the first columns of the view's
-last two rows until it ends, and a view shorter than a row that follows holds a third slot
-until its own drain. The fourth slot takes the first row of the next view, whose pixels
-wait only until the drain has passed their columns of the short view's second last row,
-which it does before they arrive. Two or more views shorter than a row after a short last
-row take more slots than there are. The first row of the full view after them then waits
-for the short view's drain to end, and ``s_axis_tready`` falls for up to about 450 cycles
-at ``MAX_ROW_LEN`` 512.
+Ring entries are freed in order. Outputs are issued in order, and each reads nothing
+before the entry one pitch before its own, so every entry before the above neighbour of
+the next output to issue is free. A first-row pixel is written only to a free entry, that
+is, while fewer entries than the ring holds lie between that point and the pixel's own
+entry. A drain starts with the pop one row ahead of the issue, and the pop gains on the
+issue only in the cycles in which frames are issued, so two rows and the 64 spare entries
+cover it. A pixel below a view's first row issues output (r - 1, c) itself and needs only
+two rows of the ring. A first pixel also waits while its register still holds the first
+pixel of a row whose first output has not been issued. The checker tags every entry and
+register with the pixel written into it and asserts that every read finds the neighbour
+it needs, and that no RAM sees two reads or two writes in one cycle.
 
-Ownership of a slot entry follows one rule: pixel (g, c) of global row g is written only
-after output (g - 3, c) has been issued, because that output is the last reader of the
-entry that it overwrites. The first-pixel register that it overwrites was last read by
-output (g - 4, 0). A pixel below a view's first row issues output (g - 1, c) itself, so
-the rule holds back only first-row pixels. The checker keeps a row tag per entry and
-asserts the rule, and that no slot sees two reads or two writes in one cycle.
+During the drain of a short last row, the frame queue holds the headers and trailers of
+up to three views shorter than a row, empty ones included, and the next header. After a
+short last row and four or more such views, the next header waits for the drain to end,
+and ``s_axis_tready`` falls for up to about 450 cycles at ``MAX_ROW_LEN`` 512.
 
 Credits
 -------
@@ -151,7 +158,8 @@ Storage                      Size at the default parameters    Form
 ===========================  ================================  ===========================
 Pixel banks                  2 x 8,192 x 26 bits               4 fakeram7_2048x39 per set
 Curve banks                  2 x 256 x 144 bits                1 fakeram7_256x256 per set
-Row slots                    4 x 512 x 148 bits                1R1W register files
+Stencil pixel ring           2 x 544 x 148 bits                1R1W register files
+Stencil first pixels         8 x 148 bits                      flops
 Stencil input FIFO           64 x 192 bits                     1R1W register file
 Stencil header and trailer   8 entries                         flops
 queue

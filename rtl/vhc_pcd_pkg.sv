@@ -104,7 +104,6 @@ package vhc_pcd_pkg;
   // Buffers and credits
   localparam int unsigned PCD_STENCIL_FIFO_DEPTH = 64;
   localparam int unsigned PCD_OUT_FIFO_DEPTH = 512;
-  localparam int unsigned PCD_ROW_SLOTS = 4;
 
   // Pixel flags, bits 127:112 of an output pixel beat
   localparam int unsigned PCD_FLAGS_W = 16;

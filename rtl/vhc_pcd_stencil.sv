@@ -4,7 +4,9 @@ module vhc_pcd_stencil
   import vhc_pcd_pkg::*;
   import vhc_pcd_stencil_pkg::*;
 #(
-    parameter int unsigned MAX_ROW_LEN = 512
+    parameter int unsigned MAX_ROW_LEN = 512,
+    parameter int unsigned RING_DEPTH  = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    parameter int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,119 +26,191 @@ module vhc_pcd_stencil
   localparam int unsigned FIFO_COUNT_W = $clog2(PCD_STENCIL_FIFO_DEPTH) + 1;
   localparam int unsigned CREDIT_W = $clog2(PCD_OUT_FIFO_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
-  localparam logic [PCD_SLOT_W-1:0] SLOT_LAST = PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
+
+  // Pixel ring, split by address parity into two banks
+  localparam int unsigned RING_W = $clog2(RING_DEPTH);
+  localparam int unsigned BANK_DEPTH = RING_DEPTH / PCD_RING_BANKS;
+  localparam int unsigned BANK_W = $clog2(BANK_DEPTH);
+  localparam logic [RING_W-1:0] RING_LAST = RING_W'(RING_DEPTH - 1);
+  localparam logic [RING_W:0] RING_SPAN = (RING_W + 1)'(RING_DEPTH);
+  localparam logic [PCD_FIRST_W-1:0] FIRST_MASK = PCD_FIRST_W'(FIRST_SLOTS - 1);
+  localparam logic [PCD_FIRST_W:0] FIRST_AHEAD_LIMIT = (PCD_FIRST_W + 1)'(FIRST_SLOTS - 1);
 
   // Hold the frames of three views shorter than a row, and the next header, during one drain
   localparam int unsigned FRAME_QUEUE_DEPTH = 8;
   localparam int unsigned FRAME_W = $bits(pcd_queued_frame_t);
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1;
 
-  if (MAX_ROW_LEN < 8 || MAX_ROW_LEN != 2 ** COLUMN_W) begin : g_row_len_check
-    $error("vhc_pcd_stencil: MAX_ROW_LEN must be a power of two, at least 8");
+  if (MAX_ROW_LEN < 2 || MAX_ROW_LEN != 2 ** COLUMN_W) begin : g_row_len_check
+    $error("vhc_pcd_stencil: MAX_ROW_LEN must be a power of two, at least 2");
   end
 
+  if (FIRST_SLOTS < 2 || FIRST_SLOTS > PCD_FIRST_SLOTS || (FIRST_SLOTS & (FIRST_SLOTS - 1)) != 0)
+  begin : g_first_slots_check
+    $error("vhc_pcd_stencil: FIRST_SLOTS must be a power of two from 2 to PCD_FIRST_SLOTS");
+  end
+
+  // Two rows of even pitch must fit with room for one more entry
+  if (RING_DEPTH % 2 != 0 || RING_DEPTH < 2 * MAX_ROW_LEN + 2) begin : g_ring_depth_check
+    $error("vhc_pcd_stencil: RING_DEPTH must be even and at least 2 x MAX_ROW_LEN + 2");
+  end
+
+  // Ring position, with a lap bit so that two positions less than a ring apart can be compared
+  typedef struct packed {
+    logic              lap;
+    logic [RING_W-1:0] address;
+  } position_t;
+
+  // Step a position by one entry
+  function automatic position_t position_next(input position_t position);
+    position_t next;
+    if (position.address == RING_LAST) begin
+      next = '{lap: !position.lap, address: '0};
+    end else begin
+      next = '{lap: position.lap, address: position.address + 1'b1};
+    end
+    return next;
+  endfunction
+
+  // Step an address back by a row pitch
+  function automatic logic [RING_W-1:0] address_back(input logic [RING_W-1:0] address,
+                                                     input logic [RING_W-1:0] pitch);
+    return (address >= pitch) ? address - pitch : address + RING_W'(RING_DEPTH) - pitch;
+  endfunction
+
+  // Step a position back by a row pitch
+  function automatic position_t position_back(input position_t position,
+                                              input logic [RING_W-1:0] pitch);
+    position_t back;
+    back.lap = (position.address >= pitch) ? position.lap : !position.lap;
+    back.address = address_back(position.address, pitch);
+    return back;
+  endfunction
+
+  // Entries from the earlier position to the later one
+  function automatic logic [RING_W:0] position_distance(input position_t later,
+                                                        input position_t earlier);
+    logic [RING_W:0] distance;
+    if (later.lap == earlier.lap) begin
+      distance = {1'b0, later.address} - {1'b0, earlier.address};
+    end else begin
+      distance = {1'b0, later.address} + RING_SPAN - {1'b0, earlier.address};
+    end
+    return distance;
+  endfunction
+
   // Input FIFO
-  pcd_slot_word_t                                       push_word;
-  pcd_stencil_entry_t                                   push_entry;
-  logic                                                 head_valid;
-  logic               [      ENTRY_W-1:0]               head_bits;
-  pcd_stencil_entry_t                                   head;
-  pcd_slot_word_t                                       head_word;
-  logic                                                 head_header;
-  logic                                                 head_trailer;
-  logic                                                 head_pixel;
-  logic                                                 head_column_zero;
+  pcd_slot_word_t                                      push_word;
+  pcd_stencil_entry_t                                  push_entry;
+  logic                                                head_valid;
+  logic               [       ENTRY_W-1:0]             head_bits;
+  pcd_stencil_entry_t                                  head;
+  pcd_slot_word_t                                      head_word;
+  logic                                                head_header;
+  logic                                                head_trailer;
+  logic                                                head_pixel;
+  logic                                                head_column_zero;
 
   // Pop decision
-  logic                                                 credit_ok;
-  logic               [   PCD_SLOT_W-1:0]               rows_ahead;
-  logic               [     PCD_SLOT_W:0]               head_rows_ahead;
-  logic                                                 issue_row_closed;
-  logic                                                 issue_column_passed;
-  logic                                                 row_zero_wait;
-  logic                                                 trailer_direct;
-  logic                                                 pop_allowed;
-  logic                                                 head_pop;
-  logic                                                 pop_header;
-  logic                                                 pop_trailer;
-  logic                                                 pop_pixel;
-  logic                                                 pop_stream;
-  logic               [   PCD_SLOT_W-1:0]               write_slot;
+  logic                                                credit_ok;
+  position_t                                           free_position;
+  logic                                                ring_room;
+  logic               [   PCD_FIRST_W-1:0]             rows_ahead;
+  logic               [     PCD_FIRST_W:0]             head_rows_ahead;
+  logic                                                first_room;
+  logic                                                row_zero_wait;
+  logic                                                trailer_direct;
+  logic                                                pop_allowed;
+  logic                                                head_pop;
+  logic                                                pop_header;
+  logic                                                pop_trailer;
+  logic                                                pop_pixel;
+  logic                                                pop_stream;
+  position_t                                           write_position;
+  logic               [   PCD_FIRST_W-1:0]             write_first_slot;
 
   // Issue decision
-  logic                                                 drain_issue;
-  logic                                                 drain_pixel;
-  logic                                                 drain_trailer;
-  logic                                                 header_issue;
-  logic                                                 frame_load;
-  logic                                                 drain_start;
-  logic                                                 trailer_now;
-  logic                                                 trailer_now_pixel;
-  logic                                                 trailer_now_trailer;
-  logic                                                 issue_pixel;
-  logic                                                 issue_trailer;
-  logic                                                 issue;
-  logic                                                 issue_last_drained;
-  logic                                                 issue_row_start;
-  logic                                                 issue_column_last;
-  logic               [   PCD_SLOT_W-1:0]               issue_centre_slot;
-  logic               [   PCD_SLOT_W-1:0]               issue_above_slot;
-  pcd_stencil_issue_t                                   issue_item;
+  logic                                                drain_issue;
+  logic                                                drain_pixel;
+  logic                                                drain_trailer;
+  logic                                                header_issue;
+  logic                                                frame_load;
+  logic                                                drain_start;
+  logic                                                trailer_now;
+  logic                                                trailer_now_pixel;
+  logic                                                trailer_now_trailer;
+  logic                                                issue_pixel;
+  logic                                                issue_trailer;
+  logic                                                issue;
+  logic                                                issue_last_drained;
+  logic                                                issue_row_start;
+  logic                                                issue_column_last;
+  logic                                                issue_pad;
+  position_t                                           issue_centre_position;
+  logic               [        RING_W-1:0]             issue_above_address;
+  position_t                                           issue_right_position;
+  logic               [   PCD_FIRST_W-1:0]             issue_first_slot;
+  pcd_stencil_issue_t                                  issue_item;
 
   // Pop side state
-  logic               [   PCD_SLOT_W-1:0]               pop_slot;
-  logic               [   PCD_GEOM_W-1:0]               view_drain_count;
+  position_t                                           pop_position;
+  logic               [   PCD_FIRST_W-1:0]             pop_first_slot;
+  logic               [    PCD_GEOM_W-1:0]             view_drain_count;
 
   // Frame queue
-  logic                                                 frame_push;
-  pcd_queued_frame_t                                    frame_entry;
-  logic                                                 frame_room;
-  logic                                                 frame_valid;
-  logic               [      FRAME_W-1:0]               frame_bits;
-  pcd_queued_frame_t                                    frame_head;
-  pcd_frame_t                                           frame_head_frame;
-  logic                                                 frame_header;
-  logic                                                 frame_trailer;
-  logic                                                 frame_last;
-  logic                                                 frame_take;
-  logic               [FRAME_COUNT_W-1:0]               frame_count;
+  logic                                                frame_push;
+  pcd_queued_frame_t                                   frame_entry;
+  logic                                                frame_room;
+  logic                                                frame_valid;
+  logic               [       FRAME_W-1:0]             frame_bits;
+  pcd_queued_frame_t                                   frame_head;
+  pcd_frame_t                                          frame_head_frame;
+  logic                                                frame_header;
+  logic                                                frame_trailer;
+  logic                                                frame_last;
+  logic                                                frame_take;
+  logic               [ FRAME_COUNT_W-1:0]             frame_count;
 
   // Drain state
-  logic                                                 drain_active;
-  logic               [   PCD_GEOM_W-1:0]               drain_remaining;
-  logic               [   PCD_BODY_W-1:0]               drain_body;
+  logic                                                drain_active;
+  logic               [    PCD_GEOM_W-1:0]             drain_remaining;
+  logic               [    PCD_BODY_W-1:0]             drain_body;
 
   // Issue side state
-  logic               [     COLUMN_W-1:0]               issue_column;
-  logic               [     COLUMN_W-1:0]               issue_last_column;
-  logic               [   PCD_GEOM_W-1:0]               issue_row;
-  logic               [   PCD_GEOM_W-1:0]               issue_index;
-  logic                                                 issue_row_zero;
-  logic               [   PCD_SLOT_W-1:0]               issue_slot;
-  logic               [     CREDIT_W-1:0]               credit_count;
+  logic               [      COLUMN_W-1:0]             issue_column;
+  logic               [      COLUMN_W-1:0]             issue_last_column;
+  logic               [    PCD_GEOM_W-1:0]             issue_row;
+  logic               [    PCD_GEOM_W-1:0]             issue_index;
+  logic                                                issue_row_zero;
+  position_t                                           issue_position;
+  logic               [        RING_W-1:0]             header_pitch;
+  logic               [        RING_W-1:0]             issue_pitch;
+  logic                                                issue_odd;
+  logic               [   PCD_FIRST_W-1:0]             issue_first_last;
+  logic               [      CREDIT_W-1:0]             credit_count;
 
-  // Slot ports, stage s1
-  logic               [PCD_ROW_SLOTS-1:0]               slot_read_s1;
-  logic               [PCD_ROW_SLOTS-1:0]               slot_write_s1;
-  logic               [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1;
-  logic               [     COLUMN_W-1:0]               write_column_s1;
-  pcd_slot_word_t                                       write_word_s1;
-  logic                                                 first_write_s1;
-  logic               [   PCD_SLOT_W-1:0]               first_slot_s1;
+  // Bank ports, stage s1
+  logic               [PCD_RING_BANKS-1:0]             bank_read_s1;
+  logic               [PCD_RING_BANKS-1:0]             bank_write_s1;
+  logic               [PCD_RING_BANKS-1:0][BANK_W-1:0] bank_read_address_s1;
+  logic               [        BANK_W-1:0]             write_address_s1;
+  pcd_slot_word_t                                      write_word_s1;
+  logic                                                first_write_s1;
+  logic               [   PCD_FIRST_W-1:0]             first_slot_s1;
 
   // Issued items, stages s1 to s3
-  logic                                                 issue_valid_s1;
-  logic                                                 issue_valid_s2;
-  logic                                                 issue_valid_s3;
-  pcd_stencil_issue_t                                   issue_item_s1;
-  pcd_stencil_issue_t                                   issue_item_s2;
-  pcd_stencil_issue_t                                   issue_item_s3;
-  pcd_slot_word_t     [PCD_ROW_SLOTS-1:0]               slot_word_s3;
+  logic                                                issue_valid_s1;
+  logic                                                issue_valid_s2;
+  logic                                                issue_valid_s3;
+  pcd_stencil_issue_t                                  issue_item_s1;
+  pcd_stencil_issue_t                                  issue_item_s2;
+  pcd_stencil_issue_t                                  issue_item_s3;
+  pcd_slot_word_t     [PCD_RING_BANKS-1:0]             bank_word_s3;
 
   // The bound checker reads the FIFO's ready and count
   // verilator lint_off UNUSEDSIGNAL
-  logic                                                 fifo_push_ready;
-  logic               [ FIFO_COUNT_W-1:0]               fifo_count;
+  logic                                                fifo_push_ready;
+  logic               [  FIFO_COUNT_W-1:0]             fifo_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Pack the entry and work out the drain of a view that ends after this pixel
@@ -151,6 +225,8 @@ module vhc_pcd_stencil
     push_entry.kind = repair_stencil_item.view.kind;
     push_entry.column = repair_stencil_item.view.column;
     push_entry.row_zero = repair_stencil_item.view.row == '0;
+    push_entry.pad = !push_entry.row_zero && repair_stencil_item.view.column == '0
+        && repair_stencil_item.view.row_len[0];
     push_entry.drain_count = push_entry.row_zero ? repair_stencil_item.view.column + 1'b1
         : repair_stencil_item.view.row_len;
     if (repair_stencil_item.view.kind == PCD_KIND_PIXEL) begin
@@ -191,18 +267,19 @@ module vhc_pcd_stencil
 
   // Decide the pop
   // A header or trailer waits in the frame queue while issues are owed before it, so the
-  // pixels of a later view's first row still pop. Such a pixel overwrites the row four before
-  // it, whose entry in column c is last read by output (g - 3, c), so it waits until the issue has
-  // passed that output or closed its row. Any other pixel issues, so it waits for everything
-  // queued before it.
+  // pixels of a later view's first row still pop. Such a pixel overwrites the entry one ring
+  // before it. Every output not yet issued reads at or after the above neighbour of the next
+  // output, so the entry is free once it lies before that one. A first pixel also overwrites the
+  // register of the first pixel one turn of the registers before it, which is free once the
+  // issue has started the row after that one. Any other pixel issues, so it waits for
+  // everything queued before it.
   assign credit_ok = credit_count != '0;
-  assign rows_ahead = pcd_slot_distance(pop_slot, issue_slot);
-  assign head_rows_ahead = {1'b0, rows_ahead} + (PCD_SLOT_W + 1)'(head_column_zero);
-  assign issue_row_closed = issue_column == '0;
-  assign issue_column_passed = PCD_GEOM_W'(issue_column) > head.column;
-  assign row_zero_wait = (head_rows_ahead == (PCD_SLOT_W + 1)'(PCD_ROW_SLOTS))
-      || (head_rows_ahead == (PCD_SLOT_W + 1)'(PCD_ROW_SLOTS - 1) && !issue_row_closed
-      && !issue_column_passed);
+  assign free_position = position_back(issue_position, issue_pitch);
+  assign ring_room = position_distance(pop_position, free_position) < RING_SPAN;
+  assign rows_ahead = (pop_first_slot - issue_first_last) & FIRST_MASK;
+  assign head_rows_ahead = {1'b0, rows_ahead} + (PCD_FIRST_W + 1)'(head_column_zero);
+  assign first_room = head_rows_ahead <= FIRST_AHEAD_LIMIT;
+  assign row_zero_wait = !ring_room || !first_room;
 
   always_comb begin
     if (head_header) begin
@@ -222,8 +299,10 @@ module vhc_pcd_stencil
   assign pop_pixel = head_pop && head_pixel;
   assign pop_stream = pop_pixel && !head.row_zero;
 
-  // Pick the slot of the popped pixel
-  assign write_slot = head_column_zero ? pcd_slot_next(pop_slot) : pop_slot;
+  // Place the popped pixel, one entry on past the last row of odd length
+  assign write_position = head.pad ? position_next(pop_position) : pop_position;
+  assign write_first_slot = head_column_zero ? (pop_first_slot + 1'b1) & FIRST_MASK
+      : pop_first_slot;
 
   // Decide the issue
   // The drain goes first, then the frames queued behind it in order. A trailer that pops with
@@ -257,10 +336,16 @@ module vhc_pcd_stencil
       || (trailer_now_pixel && (view_drain_count == PCD_GEOM_W'(1)));
 
   // Build the issued item at the issue position
+  // Rows of a view lie one even pitch apart, so the above and right neighbours are in different
+  // banks.
   assign issue_row_start = issue_column == '0;
   assign issue_column_last = issue_column == issue_last_column;
-  assign issue_centre_slot = issue_row_start ? pcd_slot_next(issue_slot) : issue_slot;
-  assign issue_above_slot = pcd_slot_previous(issue_centre_slot);
+  assign issue_pad = issue_row_start && !issue_row_zero && issue_odd;
+  assign issue_centre_position = issue_pad ? position_next(issue_position) : issue_position;
+  assign issue_above_address = address_back(issue_centre_position.address, issue_pitch);
+  assign issue_right_position = position_next(issue_centre_position);
+  assign issue_first_slot = issue_row_start ? (issue_first_last + 1'b1) & FIRST_MASK
+      : issue_first_last;
 
   always_comb begin
     issue_item = '0;
@@ -274,8 +359,8 @@ module vhc_pcd_stencil
     issue_item.row = issue_row;
     issue_item.column = PCD_GEOM_W'(issue_column);
     issue_item.index = issue_index;
-    issue_item.centre_slot = issue_centre_slot;
-    issue_item.above_slot = issue_above_slot;
+    issue_item.right_bank = issue_right_position.address[0];
+    issue_item.first_slot = issue_first_slot;
     issue_item.left_missing = issue_row_start;
     issue_item.right_missing = issue_column_last || issue_last_drained;
     issue_item.above_missing = issue_row_zero;
@@ -309,12 +394,20 @@ module vhc_pcd_stencil
     end
   end
 
-  // Track rows on the pop side
+  // Track the ring and the rows on the pop side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_slot <= SLOT_LAST;
+      pop_position <= '0;
+    end else if (pop_pixel) begin
+      pop_position <= position_next(write_position);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_first_slot <= FIRST_MASK;
     end else if (pop_pixel && head_column_zero) begin
-      pop_slot <= write_slot;
+      pop_first_slot <= write_first_slot;
     end
   end
 
@@ -407,37 +500,54 @@ module vhc_pcd_stencil
     end
   end
 
+  // Take the geometry of the view at its header
+  // An odd row is padded to an even pitch.
+  assign header_pitch = RING_W'(frame_head_frame.view.row_len)
+      + RING_W'(frame_head_frame.view.row_len[0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_last_column <= COLUMN_W'(MAX_ROW_LEN - 1);
+      issue_pitch <= '0;
+      issue_odd <= 1'b0;
     end else if (header_issue) begin
       issue_last_column <= COLUMN_W'(frame_head_frame.view.row_len - 1'b1);
+      issue_pitch <= header_pitch;
+      issue_odd <= frame_head_frame.view.row_len[0];
     end
   end
 
-  // Track rows on the issue side
+  // Track the ring and the rows on the issue side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_slot <= SLOT_LAST;
+      issue_position <= '0;
+    end else if (issue_pixel) begin
+      issue_position <= issue_right_position;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_first_last <= FIRST_MASK;
     end else if (issue_pixel && issue_row_start) begin
-      issue_slot <= issue_centre_slot;
+      issue_first_last <= issue_first_slot;
     end
   end
 
-  // Register the slot ports
-  // The popped pixel is written, and the issued pixel reads its above neighbour from the row
-  // before and its right neighbour from its own row, so no slot sees two reads or two writes.
+  // Register the bank ports
+  // The popped pixel is written, and the issued pixel reads its above neighbour from one bank
+  // and its right neighbour from the other, so no bank sees two reads or two writes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_read_s1   <= '0;
-      slot_write_s1  <= '0;
+      bank_read_s1   <= '0;
+      bank_write_s1  <= '0;
       first_write_s1 <= 1'b0;
     end else begin
-      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
-        slot_read_s1[slot] <= issue_pixel
-            && ((!issue_item.above_missing && issue_above_slot == PCD_SLOT_W'(slot))
-            || (!issue_item.right_missing && issue_centre_slot == PCD_SLOT_W'(slot)));
-        slot_write_s1[slot] <= pop_pixel && (write_slot == PCD_SLOT_W'(slot));
+      for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
+        bank_read_s1[bank] <= issue_pixel
+            && ((!issue_item.above_missing && issue_above_address[0] == 1'(bank))
+            || (!issue_item.right_missing && issue_right_position.address[0] == 1'(bank)));
+        bank_write_s1[bank] <= pop_pixel && (write_position.address[0] == 1'(bank));
       end
       first_write_s1 <= pop_pixel && head_column_zero;
     end
@@ -445,43 +555,43 @@ module vhc_pcd_stencil
 
   always_ff @(posedge clk) begin
     if (issue_pixel) begin
-      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
-        slot_read_column_s1[slot] <= (issue_above_slot == PCD_SLOT_W'(slot)) ? issue_column
-            : issue_column + 1'b1;
+      for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
+        bank_read_address_s1[bank] <= (issue_above_address[0] == 1'(bank))
+            ? issue_above_address[RING_W-1:1] : issue_right_position.address[RING_W-1:1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop_pixel) begin
-      write_column_s1 <= head.column[COLUMN_W-1:0];
-      write_word_s1   <= head_word;
-      first_slot_s1   <= write_slot;
+      write_address_s1 <= write_position.address[RING_W-1:1];
+      write_word_s1    <= head_word;
+      first_slot_s1    <= write_first_slot;
     end
   end
 
-  // Store rows in four slots
-  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot
+  // Store pixels in the ring
+  for (genvar bank = 0; bank < PCD_RING_BANKS; bank++) begin : g_bank
     logic [WORD_W-1:0] read_data;
 
     vhc_ram_1r1w #(
-        .DEPTH(MAX_ROW_LEN),
+        .DEPTH(BANK_DEPTH),
         .WIDTH(WORD_W)
-    ) u_slot (
+    ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
-        .re   (slot_read_s1[slot]),
-        .raddr(slot_read_column_s1[slot]),
+        .re   (bank_read_s1[bank]),
+        .raddr(bank_read_address_s1[bank]),
         .rdata(read_data),
-        .we   (slot_write_s1[slot]),
-        .waddr(write_column_s1),
+        .we   (bank_write_s1[bank]),
+        .waddr(write_address_s1),
         .wdata(write_word_s1)
     );
 
-    assign slot_word_s3[slot] = pcd_slot_word_t'(read_data);
+    assign bank_word_s3[bank] = pcd_slot_word_t'(read_data);
   end
 
-  // Carry issued items over the slot read latency
+  // Carry issued items over the bank read latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_s1 <= 1'b0;
@@ -521,7 +631,7 @@ module vhc_pcd_stencil
       .first_word_s1       (write_word_s1),
       .issue_valid_s3      (issue_valid_s3),
       .issue_item_s3       (issue_item_s3),
-      .slot_word_s3        (slot_word_s3),
+      .bank_word_s3        (bank_word_s3),
       .stencil_matrix_valid(stencil_matrix_valid),
       .stencil_matrix_item (stencil_matrix_item)
   );

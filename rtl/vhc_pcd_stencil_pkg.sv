@@ -4,10 +4,17 @@ package vhc_pcd_stencil_pkg;
 
   import vhc_pcd_pkg::*;
 
-  // Row slots in rotation
-  localparam int unsigned PCD_SLOT_W = 2;
+  // Pixel ring banks, by address parity
+  localparam int unsigned PCD_RING_BANKS = 2;
 
-  // Pixel word kept in a row slot
+  // Spare ring entries past two rows, for the frames issued while first rows pop
+  localparam int unsigned PCD_RING_SPARE = 64;
+
+  // First pixel registers, in rotation by row
+  localparam int unsigned PCD_FIRST_SLOTS = 8;
+  localparam int unsigned PCD_FIRST_W = $clog2(PCD_FIRST_SLOTS);
+
+  // Pixel word kept in the ring
   typedef struct packed {
     logic [PCD_FLAGS_W-1:0] flags;
     logic [PCD_COUNT_W-1:0] raw_count;
@@ -28,6 +35,7 @@ package vhc_pcd_stencil_pkg;
     pcd_kind_e             kind;
     logic [PCD_GEOM_W-1:0] column;
     logic                  row_zero;
+    logic                  pad;
     logic [PCD_GEOM_W-1:0] drain_count;
     logic [PCD_BODY_W-1:0] body;
   } pcd_stencil_entry_t;
@@ -41,33 +49,17 @@ package vhc_pcd_stencil_pkg;
 
   // Issued item on its way to the window, with the neighbours known to be missing
   typedef struct packed {
-    pcd_kind_e             kind;
-    logic [PCD_GEOM_W-1:0] row;
-    logic [PCD_GEOM_W-1:0] column;
-    logic [PCD_GEOM_W-1:0] index;
-    logic [PCD_SLOT_W-1:0] centre_slot;
-    logic [PCD_SLOT_W-1:0] above_slot;
-    logic                  left_missing;
-    logic                  right_missing;
-    logic                  above_missing;
-    logic                  below_missing;
-    logic [PCD_BODY_W-1:0] body;
+    pcd_kind_e              kind;
+    logic [PCD_GEOM_W-1:0]  row;
+    logic [PCD_GEOM_W-1:0]  column;
+    logic [PCD_GEOM_W-1:0]  index;
+    logic                   right_bank;
+    logic [PCD_FIRST_W-1:0] first_slot;
+    logic                   left_missing;
+    logic                   right_missing;
+    logic                   above_missing;
+    logic                   below_missing;
+    logic [PCD_BODY_W-1:0]  body;
   } pcd_stencil_issue_t;
-
-  // Next slot in rotation
-  function automatic logic [PCD_SLOT_W-1:0] pcd_slot_next(input logic [PCD_SLOT_W-1:0] slot);
-    return (slot == PCD_SLOT_W'(PCD_ROW_SLOTS - 1)) ? '0 : slot + 1'b1;
-  endfunction
-
-  // Previous slot in rotation
-  function automatic logic [PCD_SLOT_W-1:0] pcd_slot_previous(input logic [PCD_SLOT_W-1:0] slot);
-    return (slot == '0) ? PCD_SLOT_W'(PCD_ROW_SLOTS - 1) : slot - 1'b1;
-  endfunction
-
-  // Rows from the earlier slot's row to the later one's, when they are at most three apart
-  function automatic logic [PCD_SLOT_W-1:0] pcd_slot_distance(input logic [PCD_SLOT_W-1:0] later,
-                                                              input logic [PCD_SLOT_W-1:0] earlier);
-    return (later >= earlier) ? later - earlier : later + PCD_SLOT_W'(PCD_ROW_SLOTS) - earlier;
-  endfunction
 
 endpackage

@@ -7,13 +7,13 @@ module vhc_pcd_stencil_window
     input logic clk,
     input logic rst_n,
 
-    input logic                            first_write_s1,
-    input logic           [PCD_SLOT_W-1:0] first_slot_s1,
-    input pcd_slot_word_t                  first_word_s1,
+    input logic                             first_write_s1,
+    input logic           [PCD_FIRST_W-1:0] first_slot_s1,
+    input pcd_slot_word_t                   first_word_s1,
 
-    input logic                                   issue_valid_s3,
-    input pcd_stencil_issue_t                     issue_item_s3,
-    input pcd_slot_word_t     [PCD_ROW_SLOTS-1:0] slot_word_s3,
+    input logic                                    issue_valid_s3,
+    input pcd_stencil_issue_t                      issue_item_s3,
+    input pcd_slot_word_t     [PCD_RING_BANKS-1:0] bank_word_s3,
 
     output logic              stencil_matrix_valid,
     output pcd_stencil_item_t stencil_matrix_item
@@ -38,7 +38,7 @@ module vhc_pcd_stencil_window
   } view_fields_t;
 
   // Window state
-  pcd_slot_word_t                  first_words    [PCD_ROW_SLOTS];
+  pcd_slot_word_t                  first_words    [PCD_FIRST_SLOTS];
   pcd_slot_word_t                  window_left;
   pcd_slot_word_t                  window_centre;
   view_fields_t                    view_s3;
@@ -65,9 +65,9 @@ module vhc_pcd_stencil_window
   pair_sum_t                       above_below_s5;
   pcd_sum_t                        sum_s5;
 
-  // Keep the first pixel of each slot's row
-  // A row's first pixel is the centre of its first output, whose right neighbour comes from
-  // the same slot in the same cycle, so it is kept here rather than read.
+  // Keep the first pixel of the last eight rows
+  // A row's first pixel is the centre of its first output, whose above neighbour comes from
+  // the same bank in the same cycle, so it is kept here rather than read.
   always_ff @(posedge clk) begin
     if (first_write_s1) begin
       first_words[first_slot_s1] <= first_word_s1;
@@ -92,11 +92,11 @@ module vhc_pcd_stencil_window
   end
 
   // Gather the centre and its neighbours
-  assign centre_s3 = issue_item_s3.left_missing ? first_words[issue_item_s3.centre_slot]
+  assign centre_s3 = issue_item_s3.left_missing ? first_words[issue_item_s3.first_slot]
       : window_centre;
   assign neighbour_s3[LEFT] = window_left;
-  assign neighbour_s3[RIGHT] = slot_word_s3[issue_item_s3.centre_slot];
-  assign neighbour_s3[ABOVE] = slot_word_s3[issue_item_s3.above_slot];
+  assign neighbour_s3[RIGHT] = bank_word_s3[issue_item_s3.right_bank];
+  assign neighbour_s3[ABOVE] = bank_word_s3[!issue_item_s3.right_bank];
   assign neighbour_s3[BELOW] = pcd_slot_word_t'(issue_item_s3.body[WORD_W-1:0]);
 
   // Shift the centre row

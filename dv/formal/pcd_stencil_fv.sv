@@ -1,4 +1,4 @@
-// Photon-counting stencil slot ownership and order proof
+// Photon-counting stencil ring ownership and order proof
 
 module pcd_stencil_fv
   import vhc_pcd_pkg::*;
@@ -17,14 +17,26 @@ module pcd_stencil_fv
     input logic watch_pick
 );
 
-  localparam int unsigned MAX_ROW_LEN = 8;
+  // The smallest ring for the row length, so that it wraps within the proof's depth. Rows of two
+  // pixels and eight first pixel registers let first rows run far enough ahead to fill the ring.
+  // Rows of up to four include odd rows, which are padded, and two first pixel registers wrap.
+`ifdef STENCIL_SMALL_RING
+  localparam int unsigned MAX_ROW_LEN = 2;
+  localparam int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS;
+`else
+  localparam int unsigned MAX_ROW_LEN = 4;
+  localparam int unsigned FIRST_SLOTS = 2;
+`endif
+  localparam int unsigned RING_DEPTH = 2 * MAX_ROW_LEN + 2;
+  localparam int unsigned BANK_DEPTH = RING_DEPTH / PCD_RING_BANKS;
+  localparam int unsigned BANK_W = $clog2(BANK_DEPTH);
   localparam int unsigned COLUMN_W = $clog2(MAX_ROW_LEN);
   localparam int unsigned TAG_ROW_W = 4;
   localparam int unsigned HELD_W = 8;
 
   // Pixel tag in the raw count: the row numbered across views, then the column
   // Sixteen rows are more than the proof's depth reaches, so the row number never wraps onto a
-  // row that a slot still holds.
+  // row that the ring still holds.
   typedef struct packed {
     logic [TAG_ROW_W-1:0] row;
     logic [COLUMN_W-1:0]  column;
@@ -61,7 +73,9 @@ module pcd_stencil_fv
   // stream that arrives after any gap. The FIFO's room and the FIFO module's order are proved
   // separately. Credit B is cut loose as well, so issues stall in any cycle.
   vhc_pcd_stencil #(
-      .MAX_ROW_LEN(MAX_ROW_LEN)
+      .MAX_ROW_LEN(MAX_ROW_LEN),
+      .RING_DEPTH (RING_DEPTH),
+      .FIRST_SLOTS(FIRST_SLOTS)
   ) u_stencil (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -188,33 +202,21 @@ module pcd_stencil_fv
     end
   end
 
-  // Follow the rows of the popped pixels and the slot each is written to
-  // Rows are numbered across views, and the slots rotate by one at every row's first pixel.
-  logic [PCD_SLOT_W-1:0] pop_slot;
-  tag_t                  pop_tag;
+  // Tag the popped pixels, with rows numbered across views
+  tag_t pop_tag;
 
   assign pop_tag = next_tag;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pop_slot <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
-    end else if (pop_pixel && (next_column == '0)) begin
-      pop_slot <= pcd_slot_next(pop_slot);
-    end
-  end
-
   // Follow the rows of the issued pixels
-  logic                                pixel_s1;
-  logic               [ TAG_ROW_W-1:0] issue_row_tag;
-  logic               [PCD_SLOT_W-1:0] issue_slot;
-  tag_t                                issue_tag_s1;
-  logic               [PCD_SLOT_W-1:0] issue_slot_s1;
-  tag_t                                issue_tag_s2;
-  tag_t                                issue_tag_s3;
-  pcd_stencil_issue_t                  issue_s1;
-  pcd_stencil_issue_t                  issue_s3;
-  logic                                pixel_s3;
-  logic                                first_s3;
+  logic                               pixel_s1;
+  logic               [TAG_ROW_W-1:0] issue_row_tag;
+  tag_t                               issue_tag_s1;
+  tag_t                               issue_tag_s2;
+  tag_t                               issue_tag_s3;
+  pcd_stencil_issue_t                 issue_s1;
+  pcd_stencil_issue_t                 issue_s3;
+  logic                               pixel_s3;
+  logic                               first_s3;
 
   assign issue_s1 = u_stencil.issue_item_s1;
   assign pixel_s1 = u_stencil.issue_valid_s1 && (issue_s1.kind == PCD_KIND_PIXEL);
@@ -222,15 +224,12 @@ module pcd_stencil_fv
           row: (issue_s1.column == '0) ? issue_row_tag + 1'b1 : issue_row_tag,
           column: COLUMN_W'(issue_s1.column)
       };
-  assign issue_slot_s1 = (issue_s1.column == '0) ? pcd_slot_next(issue_slot) : issue_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_row_tag <= '0;
-      issue_slot    <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
     end else if (pixel_s1) begin
       issue_row_tag <= issue_tag_s1.row;
-      issue_slot    <= issue_slot_s1;
     end
   end
 
@@ -315,13 +314,14 @@ module pcd_stencil_fv
 
 `else
 
-  // Tag every slot entry and first pixel register with the pixel written into it
-  // The writes come one cycle after the pop.
-  logic                  written;
-  tag_t                  written_tag;
-  logic [PCD_SLOT_W-1:0] written_slot;
-  tag_t                  entry_tag    [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  tag_t                  first_tag    [PCD_ROW_SLOTS];
+  // Tag every ring entry and first pixel register with the pixel written into it
+  // The writes come one cycle after the pop. The entry is the one the stencil writes, so the
+  // reads below show that each finds its own neighbour wherever the stencil places pixels.
+  logic written;
+  tag_t written_tag;
+  logic write_bank;
+  tag_t entry_tag[PCD_RING_BANKS][BANK_DEPTH];
+  tag_t first_tag[PCD_FIRST_SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -333,75 +333,72 @@ module pcd_stencil_fv
 
   always_ff @(posedge clk) begin
     if (pop_pixel) begin
-      written_tag  <= pop_tag;
-      written_slot <= (next_column == '0) ? pcd_slot_next(pop_slot) : pop_slot;
+      written_tag <= pop_tag;
     end
   end
 
+  // Two banks, so the bank written is the upper write enable
+  assign write_bank = u_stencil.bank_write_s1[1];
+
   always_ff @(posedge clk) begin
     if (rst_n && written) begin
-      entry_tag[written_slot][written_tag.column] <= written_tag;
+      entry_tag[write_bank][u_stencil.write_address_s1] <= written_tag;
     end
     if (rst_n && u_stencil.first_write_s1) begin
       first_tag[u_stencil.first_slot_s1] <= written_tag;
     end
   end
 
-  // Every write goes to the entry of its pixel
+  // Every popped pixel is written once, with its first pixel register at a row start
   always_comb begin
     if (rst_n) begin
-      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
-        assert (u_stencil.slot_write_s1[slot] == (written && (written_slot == PCD_SLOT_W'(slot))));
-      end
-      if (written) begin
-        assert (u_stencil.write_column_s1 == written_tag.column);
-      end
+      assert (!(&u_stencil.bank_write_s1));
+      assert ((|u_stencil.bank_write_s1) == written);
       assert (u_stencil.first_write_s1 == (written && (written_tag.column == '0)));
-      if (u_stencil.first_write_s1) begin
-        assert (u_stencil.first_slot_s1 == written_slot);
-      end
     end
   end
 
-  // Slot ownership: every read finds the neighbour that the issued pixel needs
-  // The above neighbour is read from the row before and the right neighbour from the pixel's
-  // own row. An entry overwritten before its last read would hold another pixel's tag.
-  logic [PCD_SLOT_W-1:0] above_slot_s1;
+  // Ring ownership: every read finds the neighbour that the issued pixel needs
+  // The above neighbour is read from one bank and the right neighbour from the other. An entry
+  // overwritten before its last read would hold another pixel's tag.
+  logic              right_bank_s1;
+  logic              above_bank_s1;
+  logic [BANK_W-1:0] above_address_s1;
+  logic [BANK_W-1:0] right_address_s1;
 
-  assign above_slot_s1 = pcd_slot_previous(issue_slot_s1);
+  assign right_bank_s1 = issue_s1.right_bank;
+  assign above_bank_s1 = !issue_s1.right_bank;
+  assign above_address_s1 = u_stencil.bank_read_address_s1[above_bank_s1];
+  assign right_address_s1 = u_stencil.bank_read_address_s1[right_bank_s1];
 
   always_comb begin
     if (rst_n && pixel_s1) begin
-      assert (issue_s1.centre_slot == issue_slot_s1);
-      assert (issue_s1.above_slot == above_slot_s1);
       assert (issue_s1.above_missing == (issue_s1.row == '0));
       assert (issue_s1.left_missing == (issue_s1.column == '0));
       if (!issue_s1.above_missing) begin
-        assert (u_stencil.slot_read_s1[above_slot_s1]);
-        assert (u_stencil.slot_read_column_s1[above_slot_s1] == issue_tag_s1.column);
-        assert (entry_tag[above_slot_s1][issue_tag_s1.column] == tag_t
+        assert (u_stencil.bank_read_s1[above_bank_s1]);
+        assert (entry_tag[above_bank_s1][above_address_s1] == tag_t
 '{row: issue_tag_s1.row - 1'b1, column: issue_tag_s1.column}
         );
       end
       if (!issue_s1.right_missing) begin
-        assert (u_stencil.slot_read_s1[issue_slot_s1]);
-        assert (u_stencil.slot_read_column_s1[issue_slot_s1] == issue_tag_s1.column + 1'b1);
-        assert (entry_tag[issue_slot_s1][issue_tag_s1.column+1'b1] == tag_t
+        assert (u_stencil.bank_read_s1[right_bank_s1]);
+        assert (entry_tag[right_bank_s1][right_address_s1] == tag_t
 '{row: issue_tag_s1.row, column: issue_tag_s1.column + 1'b1}
         );
       end
     end
     if (rst_n && first_s3) begin
-      assert (first_tag[issue_s3.centre_slot] == issue_tag_s3);
+      assert (first_tag[issue_s3.first_slot] == issue_tag_s3);
     end
   end
 
-  // No slot is read and written at one entry in a cycle
+  // No bank is read and written at one entry in a cycle
   always_comb begin
     if (rst_n) begin
-      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
-        assert (!(u_stencil.slot_read_s1[slot] && u_stencil.slot_write_s1[slot]
-            && (u_stencil.slot_read_column_s1[slot] == u_stencil.write_column_s1)));
+      for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
+        assert (!(u_stencil.bank_read_s1[bank] && u_stencil.bank_write_s1[bank]
+            && (u_stencil.bank_read_address_s1[bank] == u_stencil.write_address_s1)));
       end
     end
   end

@@ -1,8 +1,13 @@
 [options]
 mode bmc
-# The stencil alone with MAX_ROW_LEN 8. Its input FIFO is cut loose and its head offers
-# well-framed views of any ROW_LEN and NUM_ROWS, short and empty views included, after any gap.
-# Credit B is cut loose, so issues stall in any cycle. Bounded at depth 12 from reset, in which
+# The stencil alone with MAX_ROW_LEN 4, a ring of 10 entries and two first pixel registers. Its
+# input FIFO is cut loose and its head offers well-framed views of any ROW_LEN and NUM_ROWS,
+# short and empty views included, after any gap. Credit B is cut loose, so issues stall in any
+# cycle. Bounded at depth 12 from reset, in which up to nine items pop, because each step past it
+# takes minutes: every item popped issues exactly once and in order, each pixel at its own row,
+# column and index and each frame with its own geometry. From the issue, the window and the sums
+# are a fixed pipeline.
+depth 12 from reset, in which
 # up to nine items pop, because each step past it takes minutes: every item popped issues
 # exactly once and in order, each pixel at its own row, column and index and each frame with
 # its own geometry. From the issue, the window and the sums are a fixed pipeline.

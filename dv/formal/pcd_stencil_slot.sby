@@ -1,13 +1,14 @@
 [options]
 mode bmc
-# The stencil alone with MAX_ROW_LEN 8. Its input FIFO is cut loose and its head offers
-# well-framed views of any ROW_LEN and NUM_ROWS, short and empty views included, after any gap.
-# Credit B is cut loose, so issues stall in any cycle. Bounded at depth 14 from reset, in which
-# up to eleven items pop (two small views, or a drain meeting the next view's first row),
-# because each step past it takes minutes: every pixel is written to its own row slot entry and
-# first pixel register, every read of an issued pixel finds the above and right neighbours it
-# needs (no entry is overwritten before its last read), and no slot is read and written at one
-# entry in a cycle.
+# The stencil alone with MAX_ROW_LEN 4, the smallest ring for it (10 entries) and two first
+# pixel registers. Its input FIFO is cut loose and its head offers well-framed views of any
+# ROW_LEN and NUM_ROWS, odd rows, short and empty views included, after any gap. Credit B is cut
+# loose, so issues stall in any cycle. Bounded at depth 14 from reset, in which up to eleven
+# items pop (two small views, or a drain meeting the next view's first row), because each step
+# past it takes minutes: every pixel is written once and to its first pixel register at a row
+# start, every read of an issued pixel finds the above and right neighbours it needs and every
+# first pixel its own (no entry or register is overwritten before its last read), and no bank
+# is read and written at one entry in a cycle.
 depth 14
 
 [engines]

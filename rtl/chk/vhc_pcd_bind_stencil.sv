@@ -1,7 +1,9 @@
 // Bind neighbour stencil checker
 
 bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
-    .MAX_ROW_LEN(MAX_ROW_LEN)
+    .MAX_ROW_LEN(MAX_ROW_LEN),
+    .RING_DEPTH (RING_DEPTH),
+    .FIRST_SLOTS(FIRST_SLOTS)
 ) u_vhc_pcd_stencil_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -26,17 +28,17 @@ bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
     .header_issue         (header_issue),
     .pop_stream           (pop_stream),
     .issue_column         (issue_column),
-    .slot_read_s1         (slot_read_s1),
-    .slot_read_column_s1  (slot_read_column_s1),
-    .slot_write_s1        (slot_write_s1),
-    .write_column_s1      (write_column_s1),
+    .bank_read_s1         (bank_read_s1),
+    .bank_read_address_s1 (bank_read_address_s1),
+    .bank_write_s1        (bank_write_s1),
+    .write_address_s1     (write_address_s1),
     .first_write_s1       (first_write_s1),
     .first_slot_s1        (first_slot_s1),
     .issue_valid_s1       (issue_valid_s1),
     .issue_item_s1        (issue_item_s1),
     .issue_valid_s3       (issue_valid_s3),
     .issue_item_s3        (issue_item_s3),
-    .slot_word_s3         (slot_word_s3),
+    .bank_word_s3         (bank_word_s3),
     .stencil_matrix_valid (stencil_matrix_valid),
     .stencil_matrix_item  (stencil_matrix_item)
 );

@@ -5,7 +5,11 @@ module vhc_pcd_stencil_chk
   import vhc_pcd_stencil_pkg::*;
 #(
     parameter  int unsigned MAX_ROW_LEN  = 512,
+    parameter  int unsigned RING_DEPTH   = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    parameter  int unsigned FIRST_SLOTS  = PCD_FIRST_SLOTS,
     localparam int unsigned COLUMN_W     = $clog2(MAX_ROW_LEN),
+    localparam int unsigned RING_W       = $clog2(RING_DEPTH),
+    localparam int unsigned BANK_W       = RING_W - 1,
     localparam int unsigned FIFO_COUNT_W = $clog2(PCD_STENCIL_FIFO_DEPTH) + 1,
     localparam int unsigned CREDIT_W     = $clog2(PCD_OUT_FIFO_DEPTH + 1)
 ) (
@@ -40,62 +44,69 @@ module vhc_pcd_stencil_chk
     input logic                pop_stream,
     input logic [COLUMN_W-1:0] issue_column,
 
-    input logic [PCD_ROW_SLOTS-1:0]               slot_read_s1,
-    input logic [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1,
-    input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
-    input logic [     COLUMN_W-1:0]               write_column_s1,
-    input logic                                   first_write_s1,
-    input logic [   PCD_SLOT_W-1:0]               first_slot_s1,
+    input logic [PCD_RING_BANKS-1:0]             bank_read_s1,
+    input logic [PCD_RING_BANKS-1:0][BANK_W-1:0] bank_read_address_s1,
+    input logic [PCD_RING_BANKS-1:0]             bank_write_s1,
+    input logic [        BANK_W-1:0]             write_address_s1,
+    input logic                                  first_write_s1,
+    input logic [   PCD_FIRST_W-1:0]             first_slot_s1,
 
-    input logic                                   issue_valid_s1,
+    input logic                                    issue_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
-    input pcd_stencil_issue_t                     issue_item_s1,
+    input pcd_stencil_issue_t                      issue_item_s1,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                   issue_valid_s3,
+    input logic                                    issue_valid_s3,
     // verilator lint_off UNUSEDSIGNAL
-    input pcd_stencil_issue_t                     issue_item_s3,
+    input pcd_stencil_issue_t                      issue_item_s3,
     // verilator lint_on UNUSEDSIGNAL
-    input pcd_slot_word_t     [PCD_ROW_SLOTS-1:0] slot_word_s3,
+    input pcd_slot_word_t     [PCD_RING_BANKS-1:0] bank_word_s3,
 
     input logic              stencil_matrix_valid,
     input pcd_stencil_item_t stencil_matrix_item
 );
 
-  // Items in flight are bounded by the input FIFO, three rows and the pipeline
+  // Items in flight are bounded by the input FIFO, two rows and a spare, and the pipeline
   localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 128);
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
+  localparam logic [PCD_FIRST_W-1:0] FIRST_MASK = PCD_FIRST_W'(FIRST_SLOTS - 1);
   localparam int unsigned WAIT_W = 16;
   localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
   localparam logic [WAIT_W-1:0] DRAIN_LIMIT = WAIT_W'(MAX_ROW_LEN + 1);
   localparam int unsigned DEEP_FIFO = 48;
   localparam logic [PCD_FLAGS_W-1:0] SUBSTITUTED_MASK = PCD_FLAGS_W'(1) << PCD_FLAG_SUBSTITUTED;
 
-  // Pixel as the checker places it, with rows numbered across views
+  // Pixel as the checker places it, with rows numbered across views and pixels laid out in the
+  // ring one after another, each row of a view one even pitch after the row above it
   typedef struct packed {
     logic [TOTAL_W-1:0]    global_row;
-    logic [PCD_SLOT_W-1:0] slot;
+    logic [RING_W-1:0]     address;
+    logic [PCD_GEOM_W-1:0] row_len;
     logic [PCD_GEOM_W-1:0] row;
     logic [PCD_GEOM_W-1:0] column;
   } place_t;
 
-  // Reads that an issued pixel must make
+  // Reads that an issued pixel must make, and the pixels it must find
   typedef struct packed {
     logic                  valid;
     logic                  above;
     logic                  right;
     logic [TOTAL_W-1:0]    global_row;
-    logic [PCD_SLOT_W-1:0] slot;
+    logic [TOTAL_W-1:0]    above_pixel;
+    logic [RING_W-1:0]     above_address;
+    logic [TOTAL_W-1:0]    right_pixel;
+    logic [RING_W-1:0]     right_address;
     logic [PCD_GEOM_W-1:0] row;
     logic [COLUMN_W-1:0]   column;
   } read_expect_t;
 
   // Write that a popped pixel must make
   typedef struct packed {
-    logic                  valid;
-    logic [TOTAL_W-1:0]    global_row;
-    logic [PCD_SLOT_W-1:0] slot;
-    logic [COLUMN_W-1:0]   column;
+    logic               valid;
+    logic [TOTAL_W-1:0] global_row;
+    logic [TOTAL_W-1:0] pixel;
+    logic [RING_W-1:0]  address;
+    logic               first;
   } write_expect_t;
 
   // Arm after the second clock edge in reset
@@ -117,68 +128,73 @@ module vhc_pcd_stencil_chk
 
   assign checks_off = !rst_n || !reset_seen;
 
-  logic                               push_pixel;
-  logic                               push_header;
-  logic                               push_trailer;
-  logic                               push_row_start;
-  logic           [      TOTAL_W-1:0] push_global_row;
-  logic           [   PCD_SLOT_W-1:0] push_slot;
-  place_t                             push_place;
+  logic                                push_pixel;
+  logic                                push_header;
+  logic                                push_trailer;
+  logic                                push_row_start;
+  logic           [       TOTAL_W-1:0] push_global_row;
+  logic           [        RING_W-1:0] push_address;
+  logic           [        RING_W-1:0] push_pixel_address;
+  logic                                push_pad;
+  place_t                              push_place;
   // Only some fields of these are read
   // verilator lint_off UNUSEDSIGNAL
-  pcd_context_t                       push_view;
+  pcd_context_t                        push_view;
   // verilator lint_on UNUSEDSIGNAL
-  logic                               push_view_open;
-  logic           [   PCD_GEOM_W-1:0] push_next_index;
-  logic           [   PCD_GEOM_W-1:0] push_next_row;
-  logic           [   PCD_GEOM_W-1:0] push_next_column;
-  logic           [      TOTAL_W-1:0] pushed_total;
-  logic           [      TOTAL_W-1:0] pushed_pixels;
-  logic           [      TOTAL_W-1:0] popped_total;
-  logic           [      TOTAL_W-1:0] popped_pixels;
-  logic           [      TOTAL_W-1:0] issued_pixels;
-  logic           [      TOTAL_W-1:0] issued_total;
-  logic           [      TOTAL_W-1:0] returned_total;
-  logic           [      TOTAL_W-1:0] credited_total;
-  logic           [      TOTAL_W-1:0] out_total;
-  pcd_cp_item_t                       item_queue            [  QUEUE_DEPTH];
-  place_t                             place_queue           [  QUEUE_DEPTH];
-  pcd_cp_item_t                       expected_out;
-  place_t                             pop_place;
-  place_t                             issue_place;
-  logic           [      TOTAL_W-1:0] last_pop_row;
-  logic           [      TOTAL_W-1:0] last_issue_row;
-  logic           [   PCD_GEOM_W-1:0] last_issue_column;
-  logic           [   PCD_GEOM_W-1:0] owner_column;
+  logic                                push_view_open;
+  logic           [    PCD_GEOM_W-1:0] push_next_index;
+  logic           [    PCD_GEOM_W-1:0] push_next_row;
+  logic           [    PCD_GEOM_W-1:0] push_next_column;
+  logic           [       TOTAL_W-1:0] pushed_total;
+  logic           [       TOTAL_W-1:0] pushed_pixels;
+  logic           [       TOTAL_W-1:0] popped_total;
+  logic           [       TOTAL_W-1:0] popped_pixels;
+  logic           [       TOTAL_W-1:0] issued_pixels;
+  logic           [       TOTAL_W-1:0] issued_total;
+  logic           [       TOTAL_W-1:0] returned_total;
+  logic           [       TOTAL_W-1:0] credited_total;
+  logic           [       TOTAL_W-1:0] out_total;
+  pcd_cp_item_t                        item_queue            [    QUEUE_DEPTH];
+  place_t                              place_queue           [    QUEUE_DEPTH];
+  pcd_cp_item_t                        expected_out;
+  // Only some fields of these are read
   // verilator lint_off UNUSEDSIGNAL
-  place_t                             next_place;
+  place_t                              pop_place;
+  place_t                              above_place;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [ QUEUE_ADDR_W-1:0] next_place_index;
-  logic                               right_received;
-  logic                               head_is_pixel;
-  logic                               pop_pixel;
-  write_expect_t                      write_expect_s1;
-  read_expect_t                       read_expect_s1;
-  read_expect_t                       read_expect_s2;
+  place_t                              issue_place;
+  logic           [       TOTAL_W-1:0] above_pixel;
+  logic           [        RING_W-1:0] ring_ahead;
+  logic           [       TOTAL_W-1:0] last_pop_row;
+  logic           [       TOTAL_W-1:0] last_issue_row;
   // verilator lint_off UNUSEDSIGNAL
-  read_expect_t                       read_expect_s3;
+  place_t                              next_place;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [   PCD_SLOT_W-1:0] above_slot_s1;
-  logic           [      TOTAL_W-1:0] slot_row              [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  logic           [      TOTAL_W-1:0] first_row             [PCD_ROW_SLOTS];
-  logic           [PCD_ROW_SLOTS-1:0] expected_reads_s1;
-  logic           [PCD_ROW_SLOTS-1:0] expected_writes_s1;
-  logic           [       WAIT_W-1:0] drain_wait;
-  logic                               pixel_s3;
-  logic           [   PCD_GEOM_W-1:0] view_row_len_s3;
-  logic           [   PCD_GEOM_W-1:0] view_num_rows_s3;
-  logic                               centre_unrecovered_s3;
-  logic                               left_unrecovered_s3;
+  logic           [  QUEUE_ADDR_W-1:0] next_place_index;
+  logic                                right_received;
+  logic                                head_is_pixel;
+  logic                                pop_pixel;
+  write_expect_t                       write_expect_s1;
+  read_expect_t                        read_expect_s1;
+  read_expect_t                        read_expect_s2;
   // verilator lint_off UNUSEDSIGNAL
-  pcd_frame_t                         frame_s3;
-  pcd_slot_word_t                     right_word_s3;
-  pcd_slot_word_t                     above_word_s3;
-  pcd_slot_word_t                     below_word_s3;
+  read_expect_t                        read_expect_s3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [       TOTAL_W-1:0] ring_pixel            [     RING_DEPTH];
+  logic           [       TOTAL_W-1:0] first_row             [PCD_FIRST_SLOTS];
+  logic           [PCD_RING_BANKS-1:0] expected_reads_s1;
+  logic           [PCD_RING_BANKS-1:0] expected_writes_s1;
+  logic           [        WAIT_W-1:0] drain_wait;
+  logic                                pixel_s3;
+  logic           [    PCD_GEOM_W-1:0] view_row_len_s3;
+  logic           [    PCD_GEOM_W-1:0] view_num_rows_s3;
+  logic                                centre_unrecovered_s3;
+  logic                                left_unrecovered_s3;
+  // verilator lint_off UNUSEDSIGNAL
+  pcd_frame_t                          frame_s3;
+  pcd_slot_word_t                      right_word_s3;
+  pcd_slot_word_t                      above_word_s3;
+  pcd_slot_word_t                      below_word_s3;
   // verilator lint_on UNUSEDSIGNAL
 
   // Follow the input
@@ -190,16 +206,35 @@ module vhc_pcd_stencil_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_global_row <= '1;
-      push_slot <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
     end else if (push_row_start) begin
       push_global_row <= push_global_row + 1'b1;
-      push_slot <= pcd_slot_next(push_slot);
+    end
+  end
+
+  // Lay pixels out in the ring, skipping one entry after a row of odd length
+  assign push_pad = push_row_start && repair_stencil_item.view.row != '0
+      && repair_stencil_item.view.row_len[0];
+
+  always_comb begin
+    push_pixel_address = push_address;
+    if (push_pad) begin
+      push_pixel_address = (push_address == RING_W'(RING_DEPTH - 1)) ? '0 : push_address + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_address <= '0;
+    end else if (push_pixel) begin
+      push_address <= (push_pixel_address == RING_W'(RING_DEPTH - 1)) ? '0
+          : push_pixel_address + 1'b1;
     end
   end
 
   assign push_place = '{
           global_row: push_row_start ? push_global_row + 1'b1 : push_global_row,
-          slot: push_row_start ? pcd_slot_next(push_slot) : push_slot,
+          address: push_pixel_address,
+          row_len: repair_stencil_item.view.row_len,
           row: repair_stencil_item.view.row,
           column: repair_stencil_item.view.column
       };
@@ -267,14 +302,18 @@ module vhc_pcd_stencil_chk
   assign issue_place = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]];
   assign next_place_index = issued_pixels[QUEUE_ADDR_W-1:0] + 1'b1;
   assign next_place = place_queue[next_place_index];
+  assign above_pixel = issued_pixels - TOTAL_W'(issue_place.row_len);
+  assign above_place = place_queue[above_pixel[QUEUE_ADDR_W-1:0]];
+
+  // Entries from the next output to the head pixel, when the head is a pixel
+  assign ring_ahead = (pop_place.address >= issue_place.address)
+      ? pop_place.address - issue_place.address
+      : pop_place.address + RING_W'(RING_DEPTH) - issue_place.address;
 
   // Find the last popped and issued pixels
   assign last_pop_row = place_queue[popped_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
   assign last_issue_row = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
-  assign last_issue_column = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].column;
 
-  // A first-row pixel in column c overwrites the entry that output (g - 3, c) reads last
-  assign owner_column = pop_place.column;
 
   // The right neighbour of an issued pixel, if it was received, always arrived before the item
   // that released the issue
@@ -301,7 +340,7 @@ module vhc_pcd_stencil_chk
     end
   end
 
-  // Expect the slot accesses one cycle later
+  // Expect the bank accesses one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_expect_s1 <= '0;
@@ -312,15 +351,19 @@ module vhc_pcd_stencil_chk
       write_expect_s1 <= '{
           valid: pop_pixel,
           global_row: pop_place.global_row,
-          slot: pop_place.slot,
-          column: COLUMN_W'(pop_place.column)
+          pixel: popped_pixels,
+          address: pop_place.address,
+          first: pop_place.column == '0
       };
       read_expect_s1 <= '{
           valid: issue_pixel,
           above: issue_place.row != '0,
           right: right_received,
           global_row: issue_place.global_row,
-          slot: issue_place.slot,
+          above_pixel: above_pixel,
+          above_address: above_place.address,
+          right_pixel: issued_pixels + 1'b1,
+          right_address: next_place.address,
           row: issue_place.row,
           column: COLUMN_W'(issue_place.column)
       };
@@ -329,28 +372,26 @@ module vhc_pcd_stencil_chk
     end
   end
 
-  assign above_slot_s1 = pcd_slot_previous(read_expect_s1.slot);
-
   always_comb begin
     expected_reads_s1  = '0;
     expected_writes_s1 = '0;
     if (read_expect_s1.valid && read_expect_s1.above) begin
-      expected_reads_s1[above_slot_s1] = 1'b1;
+      expected_reads_s1[read_expect_s1.above_address[0]] = 1'b1;
     end
     if (read_expect_s1.valid && read_expect_s1.right) begin
-      expected_reads_s1[read_expect_s1.slot] = 1'b1;
+      expected_reads_s1[read_expect_s1.right_address[0]] = 1'b1;
     end
     if (write_expect_s1.valid) begin
-      expected_writes_s1[write_expect_s1.slot] = 1'b1;
+      expected_writes_s1[write_expect_s1.address[0]] = 1'b1;
     end
   end
 
-  // Tag every slot entry and first pixel with the row written into it
+  // Tag every ring entry with the pixel written into it, and every first pixel with its row
   always_ff @(posedge clk) begin
     if (!checks_off && write_expect_s1.valid) begin
-      slot_row[write_expect_s1.slot][write_expect_s1.column] <= write_expect_s1.global_row;
-      if (write_expect_s1.column == '0) begin
-        first_row[write_expect_s1.slot] <= write_expect_s1.global_row;
+      ring_pixel[write_expect_s1.address] <= write_expect_s1.pixel;
+      if (write_expect_s1.first) begin
+        first_row[(write_expect_s1.global_row[PCD_FIRST_W-1:0] & FIRST_MASK)] <= write_expect_s1.global_row;
       end
     end
   end
@@ -372,8 +413,8 @@ module vhc_pcd_stencil_chk
   // Follow the window for the cover points
   assign pixel_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL);
   assign frame_s3 = pcd_frame_t'(issue_item_s3.body);
-  assign right_word_s3 = slot_word_s3[issue_item_s3.centre_slot];
-  assign above_word_s3 = slot_word_s3[issue_item_s3.above_slot];
+  assign right_word_s3 = bank_word_s3[issue_item_s3.right_bank];
+  assign above_word_s3 = bank_word_s3[!issue_item_s3.right_bank];
   assign below_word_s3 = pcd_slot_word_t'(issue_item_s3.body[$bits(pcd_slot_word_t)-1:0]);
 
   always_ff @(posedge clk) begin
@@ -477,63 +518,66 @@ module vhc_pcd_stencil_chk
   assert property (@(posedge clk) disable iff (checks_off)
       issued_total - returned_total == TOTAL_W'(CREDITS_FULL - credit_count));
 
-  // Slot ownership
-  slot_one_write :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(slot_write_s1));
+  // Ring ownership
+  bank_one_write :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(bank_write_s1));
 
-  slot_writes_as_expected :
-  assert property (@(posedge clk) disable iff (checks_off) slot_write_s1 == expected_writes_s1);
+  bank_writes_as_expected :
+  assert property (@(posedge clk) disable iff (checks_off) bank_write_s1 == expected_writes_s1);
 
-  slot_write_column :
+  bank_write_address :
   assert property (@(posedge clk) disable iff (checks_off)
-      write_expect_s1.valid |-> write_column_s1 == write_expect_s1.column);
+      write_expect_s1.valid |-> write_address_s1 == write_expect_s1.address[RING_W-1:1]);
 
   first_pixel_write :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 == (write_expect_s1.valid && write_expect_s1.column == '0));
+      first_write_s1 == (write_expect_s1.valid && write_expect_s1.first));
 
   first_pixel_slot :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 |-> first_slot_s1 == write_expect_s1.slot);
+      first_write_s1 |-> first_slot_s1 == (write_expect_s1.global_row[PCD_FIRST_W-1:0] & FIRST_MASK));
 
-  slot_reads_as_expected :
-  assert property (@(posedge clk) disable iff (checks_off) slot_read_s1 == expected_reads_s1);
+  bank_reads_as_expected :
+  assert property (@(posedge clk) disable iff (checks_off) bank_read_s1 == expected_reads_s1);
 
-  slot_reads_distinct :
+  bank_reads_distinct :
   assert property (@(posedge clk) disable iff (checks_off)
-      issue_valid_s1 && issue_item_s1.kind == PCD_KIND_PIXEL && !issue_item_s1.above_missing
-      && !issue_item_s1.right_missing |-> issue_item_s1.above_slot != issue_item_s1.centre_slot);
+      read_expect_s1.valid && read_expect_s1.above && read_expect_s1.right |->
+      read_expect_s1.above_address[0] != read_expect_s1.right_address[0]);
 
-  above_read_column :
+  above_read_address :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s1.valid && read_expect_s1.above |->
-      slot_read_column_s1[above_slot_s1] == read_expect_s1.column);
+      bank_read_address_s1[read_expect_s1.above_address[0]]
+      == read_expect_s1.above_address[RING_W-1:1]);
 
   above_read_owned :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s1.valid && read_expect_s1.above |->
-      slot_row[above_slot_s1][read_expect_s1.column] == read_expect_s1.global_row - 1'b1);
+      ring_pixel[read_expect_s1.above_address] == read_expect_s1.above_pixel);
 
-  right_read_column :
+  right_read_address :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s1.valid && read_expect_s1.right |->
-      slot_read_column_s1[read_expect_s1.slot] == read_expect_s1.column + 1'b1);
+      bank_read_address_s1[read_expect_s1.right_address[0]]
+      == read_expect_s1.right_address[RING_W-1:1]);
 
   right_read_owned :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s1.valid && read_expect_s1.right |->
-      slot_row[read_expect_s1.slot][read_expect_s1.column+1'b1] == read_expect_s1.global_row);
+      ring_pixel[read_expect_s1.right_address] == read_expect_s1.right_pixel);
 
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
       read_expect_s3.valid && read_expect_s3.column == '0 |->
-      issue_item_s3.centre_slot == read_expect_s3.slot
-      && first_row[issue_item_s3.centre_slot] == read_expect_s3.global_row);
+      issue_item_s3.first_slot == (read_expect_s3.global_row[PCD_FIRST_W-1:0] & FIRST_MASK)
+      && first_row[issue_item_s3.first_slot] == read_expect_s3.global_row);
 
-  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_slot_collision
+  for (genvar bank = 0; bank < PCD_RING_BANKS; bank++) begin : g_bank_collision
     no_read_write_collision :
     assert property (@(posedge clk) disable iff (checks_off)
-        slot_read_s1[slot] && slot_write_s1[slot] |-> slot_read_column_s1[slot] != write_column_s1);
+        bank_read_s1[bank] && bank_write_s1[bank] |->
+        bank_read_address_s1[bank] != write_address_s1);
   end
 
   // Issue position follows the pops
@@ -587,10 +631,10 @@ module vhc_pcd_stencil_chk
   frame_push_with_room :
   assert property (@(posedge clk) disable iff (checks_off) frame_push |-> frame_room);
 
-  // Pops stay within three rows of the issues, which the slot distance relies on
+  // Pops stay within seven rows of the issues, which the first pixel registers rely on
   pop_rows_ahead_bounded :
   assert property (@(posedge clk) disable iff (checks_off)
-      issued_pixels != '0 |-> last_pop_row - last_issue_row <= PCD_ROW_SLOTS - 1);
+      issued_pixels != '0 |-> last_pop_row - last_issue_row <= FIRST_SLOTS - 1);
 
   // Progress: a drain, a queued frame and the head move whenever credit allows
   drain_issues_with_credit :
@@ -608,12 +652,14 @@ module vhc_pcd_stencil_chk
   assert property (@(posedge clk) disable iff (checks_off)
       head_valid && head_is_pixel && head.row_zero && !drain_active && !frame_valid |-> head_pop);
 
+  // A first-row pixel waits only while the ring holds more than a row and the spare ahead of the
+  // next output, or while its first pixel register holds a row not yet started
   first_row_waits_only_for_owner :
   assert property (@(posedge clk) disable iff (checks_off)
       head_valid && head_is_pixel && head.row_zero && !head_pop |-> issued_pixels != '0
-      && (pop_place.global_row - last_issue_row > PCD_ROW_SLOTS - 1
-      || (pop_place.global_row - last_issue_row == PCD_ROW_SLOTS - 1
-      && last_issue_column < owner_column)));
+      && issued_pixels != popped_pixels
+      && (ring_ahead >= RING_W'(RING_DEPTH - MAX_ROW_LEN - 1)
+      || (head.column == '0 && pop_place.global_row - last_issue_row > FIRST_SLOTS - 1)));
 
   drain_bounded :
   assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);

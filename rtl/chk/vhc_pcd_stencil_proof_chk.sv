@@ -1,11 +1,14 @@
-// Photon-counting stencil slot ownership and order proof checker
+// Photon-counting stencil ring ownership and order proof checker
 
 module vhc_pcd_stencil_proof_chk
   import vhc_pcd_pkg::*;
   import vhc_pcd_stencil_pkg::*;
 #(
     parameter  int unsigned MAX_ROW_LEN = 512,
-    localparam int unsigned COLUMN_W    = $clog2(MAX_ROW_LEN)
+    parameter  int unsigned RING_DEPTH  = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    localparam int unsigned COLUMN_W    = $clog2(MAX_ROW_LEN),
+    localparam int unsigned BANK_DEPTH  = RING_DEPTH / PCD_RING_BANKS,
+    localparam int unsigned BANK_W      = $clog2(BANK_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,12 +19,12 @@ module vhc_pcd_stencil_proof_chk
     input pcd_stencil_entry_t head,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic [PCD_ROW_SLOTS-1:0]               slot_read_s1,
-    input logic [PCD_ROW_SLOTS-1:0][COLUMN_W-1:0] slot_read_column_s1,
-    input logic [PCD_ROW_SLOTS-1:0]               slot_write_s1,
-    input logic [     COLUMN_W-1:0]               write_column_s1,
-    input logic                                   first_write_s1,
-    input logic [   PCD_SLOT_W-1:0]               first_slot_s1,
+    input logic [PCD_RING_BANKS-1:0]             bank_read_s1,
+    input logic [PCD_RING_BANKS-1:0][BANK_W-1:0] bank_read_address_s1,
+    input logic [PCD_RING_BANKS-1:0]             bank_write_s1,
+    input logic [        BANK_W-1:0]             write_address_s1,
+    input logic                                  first_write_s1,
+    input logic [   PCD_FIRST_W-1:0]             first_slot_s1,
 
     input logic               issue_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
@@ -33,7 +36,7 @@ module vhc_pcd_stencil_proof_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  // Items between pop and issue are bounded by three rows, the frames queued and the pipeline
+  // Items between pop and issue are bounded by two rows, the spare, the frames and the pipeline
   localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 64);
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
@@ -82,23 +85,22 @@ module vhc_pcd_stencil_proof_chk
   pcd_frame_t                  head_frame;
   // verilator lint_on UNUSEDSIGNAL
   logic       [   TOTAL_W-1:0] pop_row_tag;
-  logic       [PCD_SLOT_W-1:0] pop_slot;
   logic       [PCD_GEOM_W-1:0] pop_row;
   logic       [PCD_GEOM_W-1:0] pop_index;
   tag_t                        pop_tag;
   popped_t                     popped;
   logic                        written;
   tag_t                        written_tag;
-  logic       [PCD_SLOT_W-1:0] written_slot;
-  tag_t                        entry_tag     [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  logic                        entry_known   [PCD_ROW_SLOTS] [MAX_ROW_LEN];
-  tag_t                        first_tag     [PCD_ROW_SLOTS];
+  logic                        write_bank;
+  tag_t                        entry_tag     [ PCD_RING_BANKS] [BANK_DEPTH];
+  logic                        entry_known   [ PCD_RING_BANKS] [BANK_DEPTH];
+  tag_t                        first_tag     [PCD_FIRST_SLOTS];
   logic       [   TOTAL_W-1:0] popped_total;
   logic       [   TOTAL_W-1:0] issued_total;
-  popped_t                     popped_queue  [  QUEUE_DEPTH];
+  popped_t                     popped_queue  [    QUEUE_DEPTH];
   popped_t                     expected;
 
-  // Follow the rows of the popped pixels and the slot each is written to
+  // Follow the rows of the popped pixels
   assign pop_pixel = head_pop && (head.kind == PCD_KIND_PIXEL);
   assign pop_header = head_pop && (head.kind == PCD_KIND_HEADER);
   assign pop_row_start = pop_pixel && (head.column == '0);
@@ -111,10 +113,8 @@ module vhc_pcd_stencil_proof_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_row_tag <= '0;
-      pop_slot    <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
     end else if (pop_row_start) begin
       pop_row_tag <= pop_row_tag + 1'b1;
-      pop_slot    <= pcd_slot_next(pop_slot);
     end
   end
 
@@ -166,7 +166,9 @@ module vhc_pcd_stencil_proof_chk
 
   assign expected = popped_queue[issued_total[QUEUE_ADDR_W-1:0]];
 
-  // Tag every slot entry and first pixel register with the pixel written into it
+  // Tag every ring entry and first pixel register with the pixel written into it
+  // The entry is the one the stencil writes, so the reads below show that each finds its own
+  // neighbour wherever the stencil places pixels.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= 1'b0;
@@ -177,26 +179,28 @@ module vhc_pcd_stencil_proof_chk
 
   always_ff @(posedge clk) begin
     if (pop_pixel) begin
-      written_tag  <= pop_tag;
-      written_slot <= pop_row_start ? pcd_slot_next(pop_slot) : pop_slot;
+      written_tag <= pop_tag;
     end
   end
 
+  // Two banks, so the bank written is the upper write enable
+  assign write_bank = bank_write_s1[1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < PCD_ROW_SLOTS; slot++) begin
-        for (int column = 0; column < MAX_ROW_LEN; column++) begin
-          entry_known[slot][column] <= 1'b0;
+      for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
+        for (int entry = 0; entry < BANK_DEPTH; entry++) begin
+          entry_known[bank][entry] <= 1'b0;
         end
       end
     end else if (written) begin
-      entry_known[written_slot][written_tag.column] <= 1'b1;
+      entry_known[write_bank][write_address_s1] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (written) begin
-      entry_tag[written_slot][written_tag.column] <= written_tag;
+      entry_tag[write_bank][write_address_s1] <= written_tag;
     end
     if (first_write_s1) begin
       first_tag[first_slot_s1] <= written_tag;
@@ -204,21 +208,20 @@ module vhc_pcd_stencil_proof_chk
   end
 
   // Follow the rows of the issued pixels
-  logic                        pixel_s1;
-  logic       [   TOTAL_W-1:0] issue_row_tag;
-  logic       [PCD_SLOT_W-1:0] issue_slot;
-  tag_t                        issue_tag_s1;
-  logic       [PCD_SLOT_W-1:0] issue_slot_s1;
-  logic       [PCD_SLOT_W-1:0] above_slot_s1;
-  logic       [  COLUMN_W-1:0] right_column_s1;
-  tag_t                        issue_tag_s2;
-  tag_t                        issue_tag_s3;
-  tag_t                        above_expected;
-  tag_t                        right_expected;
-  logic                        first_s3;
+  logic                      pixel_s1;
+  logic       [ TOTAL_W-1:0] issue_row_tag;
+  tag_t                      issue_tag_s1;
+  logic                      right_bank_s1;
+  logic                      above_bank_s1;
+  logic       [COLUMN_W-1:0] right_column_s1;
+  tag_t                      issue_tag_s2;
+  tag_t                      issue_tag_s3;
+  tag_t                      above_expected;
+  tag_t                      right_expected;
+  logic                      first_s3;
   // Only the geometry of an issued frame is compared
   // verilator lint_off UNUSEDSIGNAL
-  pcd_frame_t                  frame_s1;
+  pcd_frame_t                frame_s1;
   // verilator lint_on UNUSEDSIGNAL
 
   assign pixel_s1 = issue_valid_s1 && (issue_item_s1.kind == PCD_KIND_PIXEL);
@@ -226,8 +229,8 @@ module vhc_pcd_stencil_proof_chk
           row: (issue_item_s1.column == '0) ? issue_row_tag + 1'b1 : issue_row_tag,
           column: COLUMN_W'(issue_item_s1.column)
       };
-  assign issue_slot_s1 = (issue_item_s1.column == '0) ? pcd_slot_next(issue_slot) : issue_slot;
-  assign above_slot_s1 = pcd_slot_previous(issue_slot_s1);
+  assign right_bank_s1 = issue_item_s1.right_bank;
+  assign above_bank_s1 = !issue_item_s1.right_bank;
   assign right_column_s1 = issue_tag_s1.column + 1'b1;
   assign above_expected = '{row: issue_tag_s1.row - 1'b1, column: issue_tag_s1.column};
   assign right_expected = '{row: issue_tag_s1.row, column: right_column_s1};
@@ -238,10 +241,8 @@ module vhc_pcd_stencil_proof_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_row_tag <= '0;
-      issue_slot    <= PCD_SLOT_W'(PCD_ROW_SLOTS - 1);
     end else if (pixel_s1) begin
       issue_row_tag <= issue_tag_s1.row;
-      issue_slot    <= issue_slot_s1;
     end
   end
 
@@ -250,56 +251,44 @@ module vhc_pcd_stencil_proof_chk
     issue_tag_s3 <= issue_tag_s2;
   end
 
-  // Every write goes to the entry of its pixel
-  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_write
-    write_to_own_slot :
-    assert property (@(posedge clk) disable iff (checks_off)
-        slot_write_s1[slot] == (written && written_slot == PCD_SLOT_W'(slot)));
-  end
-
-  write_to_own_column :
-  assert property (@(posedge clk) disable iff (checks_off)
-      written |-> write_column_s1 == written_tag.column);
+  // Every popped pixel is written once, with its first pixel register at a row start
+  one_write_of_each_pixel :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      bank_write_s1
+  ) && (|bank_write_s1) == written);
 
   first_write_of_first_pixel :
   assert property (@(posedge clk) disable iff (checks_off)
       first_write_s1 == (written && written_tag.column == '0));
 
-  first_write_to_own_slot :
+  // Ring ownership: every read finds the neighbour that the issued pixel needs
+  issue_edges_follow_place :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 |-> first_slot_s1 == written_slot);
-
-  // Slot ownership: every read finds the neighbour that the issued pixel needs
-  issue_slots_follow_rows :
-  assert property (@(posedge clk) disable iff (checks_off)
-      pixel_s1 |-> issue_item_s1.centre_slot == issue_slot_s1
-      && issue_item_s1.above_slot == above_slot_s1
-      && issue_item_s1.above_missing == (issue_item_s1.row == '0)
+      pixel_s1 |-> issue_item_s1.above_missing == (issue_item_s1.row == '0)
       && issue_item_s1.left_missing == (issue_item_s1.column == '0));
 
   above_read_owned :
   assert property (@(posedge clk) disable iff (checks_off)
-      pixel_s1 && !issue_item_s1.above_missing |-> slot_read_s1[above_slot_s1]
-      && slot_read_column_s1[above_slot_s1] == issue_tag_s1.column
-      && entry_known[above_slot_s1][issue_tag_s1.column]
-      && entry_tag[above_slot_s1][issue_tag_s1.column] == above_expected);
+      pixel_s1 && !issue_item_s1.above_missing |-> bank_read_s1[above_bank_s1]
+      && entry_known[above_bank_s1][bank_read_address_s1[above_bank_s1]]
+      && entry_tag[above_bank_s1][bank_read_address_s1[above_bank_s1]] == above_expected);
 
   right_read_owned :
   assert property (@(posedge clk) disable iff (checks_off)
-      pixel_s1 && !issue_item_s1.right_missing |-> slot_read_s1[issue_slot_s1]
-      && slot_read_column_s1[issue_slot_s1] == right_column_s1
-      && entry_known[issue_slot_s1][right_column_s1]
-      && entry_tag[issue_slot_s1][right_column_s1] == right_expected);
+      pixel_s1 && !issue_item_s1.right_missing |-> bank_read_s1[right_bank_s1]
+      && entry_known[right_bank_s1][bank_read_address_s1[right_bank_s1]]
+      && entry_tag[right_bank_s1][bank_read_address_s1[right_bank_s1]] == right_expected);
 
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_s3 |-> first_tag[issue_item_s3.centre_slot] == issue_tag_s3);
+      first_s3 |-> first_tag[issue_item_s3.first_slot] == issue_tag_s3);
 
-  // No slot is read and written at one entry in a cycle
-  for (genvar slot = 0; slot < PCD_ROW_SLOTS; slot++) begin : g_collision
+  // No bank is read and written at one entry in a cycle
+  for (genvar bank = 0; bank < PCD_RING_BANKS; bank++) begin : g_collision
     no_entry_read_and_written :
     assert property (@(posedge clk) disable iff (checks_off)
-        slot_read_s1[slot] && slot_write_s1[slot] |-> slot_read_column_s1[slot] != write_column_s1);
+        bank_read_s1[bank] && bank_write_s1[bank] |->
+        bank_read_address_s1[bank] != write_address_s1);
   end
 
   // Items issue once each, in input order, at their own place
