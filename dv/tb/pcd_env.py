@@ -246,6 +246,9 @@ class PcdSource:
         self.shift = 0
         self.ready_low = 0
         self.ready_low_cycles = []
+        self.ready_low_run = 0
+        self.ready_low_longest = 0
+        self.ready_low_longest_start = None
         self.closing_cycles = set()
         self.closing_ready = []
         self.view_open = False
@@ -268,6 +271,19 @@ class PcdSource:
         self.data.extend(np.asarray(data, dtype=np.uint64).tolist())
         self.user.extend(np.asarray(user, dtype=bool).astype(int).tolist())
         self.last.extend(np.asarray(last, dtype=bool).astype(int).tolist())
+
+    def watch_ready(self) -> None:
+        """Sample s_axis_tready in every cycle from now on, counting low cycles and the longest run.
+
+        The cycle after a closing header's handshake, which the specification lets go low, is
+        left out and does not end a run.
+        """
+        self.monitor = True
+        self.ready_low = 0
+        self.ready_low_cycles = []
+        self.ready_low_run = 0
+        self.ready_low_longest = 0
+        self.ready_low_longest_start = None
 
     @property
     def pending(self) -> int:
@@ -302,10 +318,17 @@ class PcdSource:
                     self.stalls += 1
                     self.stall_cycles.append(cycle - 1)
                     self.shift += 1
-            if self.monitor and not ready and not closing:
-                self.ready_low += 1
-                if len(self.ready_low_cycles) < 1000:
-                    self.ready_low_cycles.append(cycle - 1)
+            if self.monitor and not closing:
+                if ready:
+                    self.ready_low_run = 0
+                else:
+                    self.ready_low += 1
+                    if len(self.ready_low_cycles) < 1000:
+                        self.ready_low_cycles.append(cycle - 1)
+                    self.ready_low_run += 1
+                    if self.ready_low_run > self.ready_low_longest:
+                        self.ready_low_longest = self.ready_low_run
+                        self.ready_low_longest_start = cycle - self.ready_low_run
 
         # Offer the next beat, or leave junk on the bus while idle
         position = self.position

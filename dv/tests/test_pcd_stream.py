@@ -41,6 +41,23 @@ STALL_VIEWS = 16
 MIXED_ROUNDS = 8
 MIXED_VIEWS = 8
 
+# The specification's longest run of s_axis_tready low under the throughput target: none
+READY_LOW_LIMIT = 0
+
+# Longest run of s_axis_tready low allowed at MAX_ROW_LEN after a view whose last row is
+# short, followed by views shorter than a row and then a full view. Known issue: such views
+# need more values than the three row slots hold, so the full view's first row waits for
+# the drain. The specification's figure is 0.
+SHORT_ROW_TINY_VIEWS_READY_LOW = 0
+
+# Views of the short-last-row pattern at MAX_ROW_LEN 512: full rows before the short one
+SHORT_ROW_LEN = 512
+SHORT_ROW_FULL_ROWS = 3
+SHORT_ROW_NUM_ROWS = 4
+SHORT_ROW_FULL_VIEW = SHORT_ROW_LEN * SHORT_ROW_NUM_ROWS
+SHORT_ROW_SIZES = ((1, 1), (1, 16), (79, 1), (79, 16), (1, 100), (79, 100))
+SHORT_ROW_RANDOM_GROUPS = 8
+
 
 def named(part: str) -> str:
     """A seed name for one part of the run, taken from the run's own seed."""
@@ -584,31 +601,49 @@ async def stream_latency(dut):
     assert worst <= limit, f"worst latency {worst} cycles"
 
 
-async def run_throughput(env: PcdEnv, sizes, key: str) -> None:
-    """Views at the link's worst envelope with m_axis_tready low in 10% of cycles at random."""
-    await env.configure(enable=True)
-    env.source.monitor = True
-    first = env.cycle
-    for number, size in enumerate(sizes):
-        counts = pcd_data.random_counts(named(f"{key}_{number}"), size)
-        env.send_view(counts)
-    beats = sum(sizes) + 2 * len(sizes)
-    env.log.info(f"stream: {key}: {len(sizes)} views, {beats} beats at the worst envelope")
-    await env.wait_idle()
-    env.source.monitor = False
-    cycles = env.cycle - first
-    accepted = np.array(env.source.accept_cycles[-beats:], dtype=np.int64)
-    excess = envelope_excess(accepted)
-    left = np.array(env.sink.cycles, dtype=np.int64)
-    backlog = np.arange(1, beats + 1) - np.searchsorted(left, accepted, side="right")
+def ready_figures(source) -> dict:
+    """s_axis_tready low cycles and the longest run of them since the source's watch_ready()."""
+    return {
+        "low_cycles": source.ready_low,
+        "longest_run": source.ready_low_longest,
+        "longest_run_start": source.ready_low_longest_start,
+        "first_low_cycles": source.ready_low_cycles[:5],
+    }
+
+
+async def check_ready_run(
+    env: PcdEnv, views: int, shorts: int, accepted, cycles: int, parts, limit: int, key: str
+) -> dict:
+    """Finish the run, check the views, the counters and the envelope, and only then hold the
+    longest run of s_axis_tready low (over parts, from ready_figures) against limit, so that a
+    data, counter, view or protocol fault fails on its own and never as a throughput miss."""
     low_share = 1 - env.sink.ready_cycles / max(env.sink.cycles_seen, 1)
+    left = np.array(env.sink.cycles, dtype=np.int64)
+    accepted = np.array(accepted, dtype=np.int64)
+    excess = envelope_excess(accepted)
+    backlog = np.arange(1, accepted.size + 1) - np.searchsorted(left, accepted, side="right")
     await finished(env, f"{key}_run")
+
+    # Check VIEW_IN = VIEW_OUT at idle, every view out and the short ones short
+    counters = await env.check_counters()
+    errors = env.scoreboard.errors
+    assert not errors, f"{len(errors)} errors after the counters, first: {errors[0]}"
+    assert counters[pm.EV["VIEW_IN"]] == views, f"VIEW_IN {counters[pm.EV['VIEW_IN']]} for {views} views"
+    assert counters[pm.EV["VIEW_OUT"]] == views, f"VIEW_OUT {counters[pm.EV['VIEW_OUT']]} for {views} views"
+    assert env.scoreboard.views_checked == views, f"{env.scoreboard.views_checked} of {views} views checked"
+    assert status_count(env, "SHORT") == shorts, f"{status_count(env, 'SHORT')} short views, sent {shorts}"
+    assert excess <= 256 + 1e-6, f"the link left its envelope by {excess - 256:.1f} beats"
+
+    worst_part = max(parts, key=lambda part: part["longest_run"])
     worst, measured = env.latency()
     figures = {
-        "views": len(sizes),
-        "beats": beats,
+        "views": views,
+        "beats": int(accepted.size),
         "cycles": cycles,
-        "s_axis_tready_low_cycles": env.source.ready_low,
+        "s_axis_tready_low_cycles": sum(part["low_cycles"] for part in parts),
+        "s_axis_tready_longest_low_run": worst_part["longest_run"],
+        "longest_low_runs": [part["longest_run"] for part in parts],
+        "longest_low_run_limit": limit,
         "input_stall_cycles": env.source.stalls,
         "m_axis_tready_low_share": round(low_share, 4),
         "envelope_excess_beats": round(excess, 1),
@@ -618,11 +653,30 @@ async def run_throughput(env: PcdEnv, sizes, key: str) -> None:
     }
     env.log.info(f"stream: {key}: {figures}")
     save_results(key, figures)
-    assert excess <= 256 + 1e-6, f"the link left its envelope by {excess - 256:.1f} beats"
-    assert env.scoreboard.views_checked == len(sizes)
-    assert env.source.ready_low == 0, (
-        f"s_axis_tready low in {env.source.ready_low} cycles, first {env.source.ready_low_cycles[:5]}"
+    assert worst_part["longest_run"] <= limit, (
+        f"s_axis_tready low for {worst_part['longest_run']} cycles in a row from cycle "
+        f"{worst_part['longest_run_start']} (limit {limit}), {figures['s_axis_tready_low_cycles']} low cycles "
+        f"in all, first {worst_part['first_low_cycles']}"
     )
+    return figures
+
+
+async def run_throughput(env: PcdEnv, sizes, key: str, limit: int = READY_LOW_LIMIT) -> None:
+    """Views at the link's worst envelope with m_axis_tready low in 10% of cycles at random."""
+    await env.configure(enable=True)
+    env.source.watch_ready()
+    first = env.cycle
+    for number, size in enumerate(sizes):
+        counts = pcd_data.random_counts(named(f"{key}_{number}"), size)
+        env.send_view(counts)
+    beats = sum(sizes) + 2 * len(sizes)
+    env.log.info(f"stream: {key}: {len(sizes)} views, {beats} beats at the worst envelope")
+    await env.wait_idle()
+    env.source.monitor = False
+    cycles = env.cycle - first
+    accepted = env.source.accept_cycles[-beats:]
+    shorts = sum(1 for size in sizes if size < geometry(env))
+    await check_ready_run(env, len(sizes), shorts, accepted, cycles, [ready_figures(env.source)], limit, key)
 
 
 @cocotb.test()
@@ -649,12 +703,100 @@ async def stream_throughput_tiny_views(dut):
     link = LinkModel("worst", seed=named("tiny_link"))
     ready = ReadyPattern("random", seed=named("tiny_ready"), probability=0.1)
     env = await started(dut, link=link, ready=ready)
+    limit = READY_LOW_LIMIT
     if env.max_row_len > 64:
         # Three rows of MAX_ROW_LEN are enough for a row drain to meet the next view
         await env.configure(num_rows=3)
+        limit = SHORT_ROW_TINY_VIEWS_READY_LOW
     pixels = geometry(env)
     sizes = [pixels, 1, pixels, 0, pixels, 1, 0, pixels, pixels // 2, 1, pixels]
-    await run_throughput(env, sizes, f"throughput_tiny_{env.max_row_len}")
+    await run_throughput(env, sizes, f"throughput_tiny_{env.max_row_len}", limit)
+
+
+async def run_short_row_groups(env: PcdEnv, groups, key: str) -> None:
+    """Groups of views at ROW_LEN 512 and NUM_ROWS 4, each sent as early as the link's envelope
+    allows from an idle block and a full allowance, with s_axis_tready sampled in every cycle."""
+    await env.configure(enable=True, num_rows=SHORT_ROW_NUM_ROWS)
+    pixels = geometry(env)
+    assert env.model.row_len == env.max_row_len == SHORT_ROW_LEN, f"the pattern is set at MAX_ROW_LEN {SHORT_ROW_LEN}"
+    first = env.cycle
+    accepted = []
+    parts = []
+    views = 0
+    shorts = 0
+    for group, sizes in enumerate(groups):
+        # Let the link's allowance refill on the idle block, watching input ready all along
+        env.source.watch_ready()
+        await ClockCycles(env.dut.clk, ENVELOPE_REFILL)
+        first = env.source.position
+        for number, size in enumerate(sizes):
+            env.send_view(pcd_data.random_counts(named(f"{key}_{group}_{number}"), size))
+        beats = sum(sizes) + 2 * len(sizes)
+        env.log.info(f"stream: {key}: group {group}, views of {list(sizes)} pixels, {beats} beats")
+        await env.wait_idle()
+        accepted += env.source.accept_cycles[first : first + beats]
+        parts.append(ready_figures(env.source))
+        env.log.info(f"stream: {key}: group {group}: s_axis_tready {parts[-1]}")
+        views += len(sizes)
+        shorts += sum(1 for size in sizes if size < pixels)
+    env.source.monitor = False
+    cycles = env.cycle - first
+    await check_ready_run(env, views, shorts, accepted, cycles, parts, SHORT_ROW_TINY_VIEWS_READY_LOW, key)
+
+
+def short_row_view(last_row: int) -> int:
+    """Pixels of a view whose last row holds last_row pixels."""
+    return SHORT_ROW_FULL_ROWS * SHORT_ROW_LEN + last_row
+
+
+@cocotb.test()
+async def stream_short_row_then_tiny(dut):
+    """A view whose last row has one pixel, a view of one pixel and a full view, output ready:
+    s_axis_tready high in every cycle."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_tiny_link")))
+    await run_short_row_groups(env, [(short_row_view(1), 1, SHORT_ROW_FULL_VIEW)], "short_row_then_tiny")
+
+
+@cocotb.test()
+async def stream_short_row_tiny_pairs(dut):
+    """Two pairs of a short-last-row view and a view of one pixel, then a full view."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_pairs_link")))
+    groups = [(short_row_view(1), 1, short_row_view(1), 1, SHORT_ROW_FULL_VIEW)]
+    await run_short_row_groups(env, groups, "short_row_tiny_pairs")
+
+
+@cocotb.test()
+async def stream_short_row_two_tiny(dut):
+    """A short-last-row view, two views of one pixel, then a full view."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_two_tiny_link")))
+    await run_short_row_groups(env, [(short_row_view(1), 1, 1, SHORT_ROW_FULL_VIEW)], "short_row_two_tiny")
+
+
+@cocotb.test()
+async def stream_short_row_tiny_stalls(dut):
+    """A short-last-row view, a view shorter than a row and a full view, with the sizes given in
+    VHC_PCD_SHORT_ROW (pixels in the last row, pixels in the tiny view) and m_axis_tready low in
+    10% of cycles at random."""
+    last_row, tiny = (int(part) for part in os.environ["VHC_PCD_SHORT_ROW"].split(","))
+    ready = ReadyPattern("random", seed=named("short_stalls_ready"), probability=0.1)
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_stalls_link")), ready=ready)
+    key = f"short_row_tiny_stalls_{last_row}_{tiny}"
+    await run_short_row_groups(env, [(short_row_view(last_row), tiny, SHORT_ROW_FULL_VIEW)], key)
+
+
+@cocotb.test()
+async def stream_short_row_tiny_random(dut):
+    """Groups of a short-last-row view, a view shorter than a row and a full view, each size
+    drawn at random, with m_axis_tready low in 10% of cycles at random."""
+    ready = ReadyPattern("random", seed=named("short_random_ready"), probability=0.1)
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_random_link")), ready=ready)
+    rng = pcd_data.rng_for(named("short_random_sizes"))
+    groups = []
+    for _ in range(SHORT_ROW_RANDOM_GROUPS):
+        # Draw both sizes log-uniform from 1 to ROW_LEN - 1, so that small ones are common
+        last_row, tiny = (int(value) for value in np.exp(rng.uniform(0.0, np.log(SHORT_ROW_LEN - 1), 2)))
+        groups.append((short_row_view(last_row), tiny, SHORT_ROW_FULL_VIEW))
+    await run_short_row_groups(env, groups, "short_row_tiny_random")
 
 
 # Pytest entry points
@@ -736,15 +878,32 @@ def test_pcd_stream_throughput_tiny_views_small():
     run_test(PCD_SMALL, MODULE, "stream_throughput_tiny_views", seed=named("pcd_throughput_tiny_small"))
 
 
-TINY_VIEWS_MISS = pytest.mark.xfail(
-    strict=True,
-    raises=AssertionError,
-    reason="known issue: after a view whose last row is short, a view shorter than a row and a "
-    "full view need more than the three row slots, so the full view's first row waits for the "
-    "drain and input ready falls for about 200 cycles at MAX_ROW_LEN 512",
-)
-
-
-@TINY_VIEWS_MISS
 def test_pcd_stream_throughput_tiny_views():
     run_test(PCD_FULL, MODULE, "stream_throughput_tiny_views", seed=named("pcd_throughput_tiny"))
+
+
+def test_pcd_stream_short_row_then_tiny():
+    run_test(PCD_FULL, MODULE, "stream_short_row_then_tiny", seed=named("pcd_short_row_then_tiny"))
+
+
+def test_pcd_stream_short_row_tiny_pairs():
+    run_test(PCD_FULL, MODULE, "stream_short_row_tiny_pairs", seed=named("pcd_short_row_tiny_pairs"))
+
+
+def test_pcd_stream_short_row_two_tiny():
+    run_test(PCD_FULL, MODULE, "stream_short_row_two_tiny", seed=named("pcd_short_row_two_tiny"))
+
+
+@pytest.mark.parametrize("last_row,tiny", SHORT_ROW_SIZES, ids=[f"{row}-{tiny}" for row, tiny in SHORT_ROW_SIZES])
+def test_pcd_stream_short_row_tiny_stalls(last_row, tiny):
+    run_test(
+        PCD_FULL,
+        MODULE,
+        "stream_short_row_tiny_stalls",
+        seed=named(f"pcd_short_row_tiny_stalls_{last_row}_{tiny}"),
+        extra_env={"VHC_PCD_SHORT_ROW": f"{last_row},{tiny}"},
+    )
+
+
+def test_pcd_stream_short_row_tiny_random():
+    run_test(PCD_FULL, MODULE, "stream_short_row_tiny_random", seed=named("pcd_short_row_tiny_random"))
