@@ -316,7 +316,8 @@ Photon-counting correction engine
 The engine's plan was read against the requirements in the same way before its
 specification was written, across ordinary operation, limits, mode changes and budgets.
 Row PCD6 came from working the specification's error bound through the formats of the
-plan.
+plan. Rows PCD7 and PCD8 came from a reading of the pixel ring that later replaced the
+stencil's row slots.
 
 .. list-table::
    :header-rows: 1
@@ -333,14 +334,23 @@ plan.
        a short view the drain reads the slot that the next view's first row may already
        write. A stale centre or a lost access follows.
      - high
-     - Each slot is a 1R1W RAM, and no schedule needs two reads or two writes of one
-       slot in a cycle. The first pixel of each row is kept in a register, and a pixel
-       is written only after the last output that reads its entry has been issued.
-     - ``test_pcd_stencil.py`` (every ``ROW_LEN`` from 2 to the bench's maximum at the
-       full rate, and short views ending at columns 0, 1, ``ROW_LEN``/2 and
-       ``ROW_LEN`` - 1 followed at once by a full view), ``test_pcd_stream.py``:
-       ``test_pcd_stream_short_views``, and the slot-ownership assertions of the
-       stencil's checker in every test.
+     - Rows are kept in a pixel ring of two 1R1W RAMs split by address parity. Rows of a
+       view lie one even pitch apart, so an output's above and right reads fall in
+       different RAMs. The first pixel of each row is also kept in one of eight registers,
+       and a pixel is written only to an entry that lies before the above neighbour of the
+       next output to issue.
+     - ``test_pcd_stencil.py``: ``test_pcd_stencil_shapes`` (``ROW_LEN`` 2, 3, 5, 8 and
+       16 with ``NUM_ROWS`` from 1 to the largest view, back to back at the full rate),
+       ``test_pcd_stencil_short_views`` (short views ending at columns 0, 1,
+       ``ROW_LEN``/2 and ``ROW_LEN`` - 1, each followed at once by a full view of the
+       same or another ``ROW_LEN``), ``test_pcd_stencil_full_rate``,
+       ``test_pcd_stencil_drain_waits``, ``test_pcd_stencil_many_live_rows`` and
+       ``test_pcd_stencil_reset_in_traffic``. ``test_pcd_stream.py``:
+       ``test_pcd_stream_short_views``. In every test, the stencil checker's tags (every
+       ring and register read finds the pixel it needs, the above and right reads fall in
+       different RAMs) and the RAM checker's assertion that no entry is read and written
+       in one cycle. The proofs ``pcd_stencil_slot`` (depth 14, ring of 10),
+       ``pcd_stencil_ring`` (depth 16, ring of 6) and ``pcd_stencil_order`` (depth 12).
    * - PCD2
      - With C' rounded to 2 fraction bits before the matrix, M = I, K = 0, k = 1.000107
        and C0 = 1,000 give a result 1.7 output LSB from float64, and coefficients near 2
@@ -392,3 +402,25 @@ plan.
        LSB. C' is 29 bits and S 31 bits.
      - The specification's Accuracy section, the model's bound check in
        ``test_pcd_model_selfcheck.py``, and the float64 comparison of every stream test.
+   * - PCD7
+     - A trailer that pops while a drain runs waits in the frame queue and takes one
+       cycle more to issue, which a full-rate input never gives back. Views of
+       ``ROW_LEN`` 2 and ``NUM_ROWS`` 2 with three pixels, each followed by an empty
+       view, sent at the full rate within the link envelope, add about one entry per
+       pair to the stencil's input FIFO. From about the 50th pair on, input ready falls
+       once every eight cycles (71 cycles over 120 pairs), and a trailer leaves 89
+       cycles after its handshake against ``ROW_LEN`` + 64 = 66.
+     - medium
+     - open
+     - ``test_pcd_stream.py``: ``test_pcd_stream_short_then_empty`` (fails).
+       ``test_pcd_stencil.py``: ``test_pcd_stencil_short_then_empty`` (fails, the input
+       FIFO fills and credit A stalls the source).
+   * - PCD8
+     - During the drain of a view whose last row is short, the frame queue holds the
+       headers and trailers of three views shorter than a row and the next header. With
+       four such views the next header waits for the drain, and at ``MAX_ROW_LEN`` 512 a
+       view with one pixel in its last row, four views of one pixel and a full view hold
+       input ready low for 443 cycles in a row.
+     - medium
+     - open
+     - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_four_tiny`` (fails).

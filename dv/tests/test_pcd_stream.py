@@ -799,6 +799,53 @@ async def stream_short_row_tiny_random(dut):
     await run_short_row_groups(env, groups, "short_row_tiny_random")
 
 
+@cocotb.test()
+async def stream_short_row_four_tiny(dut):
+    """A short-last-row view, four views of one pixel, then a full view: the frames of the four
+    views and the next header exceed the frame queue while the short row drains."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_four_tiny_link")))
+    groups = [(short_row_view(1), 1, 1, 1, 1, SHORT_ROW_FULL_VIEW)]
+    await run_short_row_groups(env, groups, "short_row_four_tiny")
+
+
+# Pairs of a short view of two rows of two and an empty view, at the full rate, fewer views
+# than the small build's 8-bit counters hold
+SHORT_EMPTY_PAIRS = 120
+
+
+@cocotb.test()
+async def stream_short_then_empty(dut):
+    """Views of ROW_LEN 2 and NUM_ROWS 2 whose last row has one pixel, each followed by an empty
+    view, in one full-rate run with the output ready: s_axis_tready high in every cycle, and
+    every trailer within ROW_LEN + 64 cycles of its handshake."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("short_empty_link")))
+    await env.configure(enable=True, row_len=2, num_rows=2)
+    await ClockCycles(dut.clk, ENVELOPE_REFILL)
+    env.source.watch_ready()
+    first = env.cycle
+    sizes = [3, 0] * SHORT_EMPTY_PAIRS
+    for number, size in enumerate(sizes):
+        env.send_view(pcd_data.random_counts(named(f"short_empty_{number}"), size))
+    beats = sum(sizes) + 2 * len(sizes)
+    env.log.info(f"stream: short_then_empty: {len(sizes)} views, {beats} beats at the full rate")
+    await env.wait_idle()
+    env.source.monitor = False
+    accepted = env.source.accept_cycles[-beats:]
+    limit = env.model.row_len + LATENCY_MARGIN
+    failures = []
+    try:
+        parts = [ready_figures(env.source)]
+        cycles = env.cycle - first
+        await check_ready_run(env, len(sizes), len(sizes), accepted, cycles, parts, READY_LOW_LIMIT, "short_then_empty")
+    except AssertionError as failure:
+        failures.append(str(failure))
+    worst, measured = env.latency()
+    env.log.info(f"stream: short_then_empty: worst latency {worst} cycles over {measured} views, limit {limit}")
+    if worst > limit:
+        failures.append(f"worst latency {worst} cycles, limit {limit}")
+    assert not failures, "; ".join(failures)
+
+
 # Pytest entry points
 
 
@@ -907,3 +954,11 @@ def test_pcd_stream_short_row_tiny_stalls(last_row, tiny):
 
 def test_pcd_stream_short_row_tiny_random():
     run_test(PCD_FULL, MODULE, "stream_short_row_tiny_random", seed=named("pcd_short_row_tiny_random"))
+
+
+def test_pcd_stream_short_row_four_tiny():
+    run_test(PCD_FULL, MODULE, "stream_short_row_four_tiny", seed=named("pcd_short_row_four_tiny"))
+
+
+def test_pcd_stream_short_then_empty():
+    run_test(PCD_SMALL, MODULE, "stream_short_then_empty", seed=named("pcd_short_then_empty"))

@@ -821,6 +821,36 @@ async def stencil_reset_in_traffic(dut):
     await run_views(dut, "reset_in_traffic", segments, CreditPolicy([(150, 1.0), (100, 0.3)]))
 
 
+@cocotb.test()
+async def stencil_short_then_empty(dut):
+    """Views of two rows of two whose last row is short, each followed by an empty view, back to
+    back at one item a cycle: every trailer that waits in the frame queue must not cost a pop."""
+    generator = rng("short_then_empty")
+    views = []
+    for _ in range(80):
+        views.append(make_view(generator, 2, 2, 3))
+        views.append(make_view(generator, 2, 1, 0))
+    await run_views(dut, "short_then_empty", [Segment(views)], CreditPolicy([]), full_rate=True)
+
+
+@cocotb.test()
+async def stencil_many_live_rows(dut):
+    """Views of one row, of one pixel and empty, at ROW_LEN 2, MAX_ROW_LEN and odd lengths,
+    behind short views of another row length, with credit B paced so that the frame queue fills
+    and several rows wait in the first pixel registers while the pitch changes."""
+    generator = rng("many_live_rows")
+    views = [make_view(generator, MAX_ROW_LEN, MAX_PIXELS // MAX_ROW_LEN) for _ in range(2)]
+    for row_len, end_column in ((MAX_ROW_LEN, 0), (MAX_ROW_LEN - 1, 1), (7, 3), (MAX_ROW_LEN, MAX_ROW_LEN - 2)):
+        views.append(make_view(generator, row_len, 4, 3 * row_len + end_column + 1))
+        for number in range(12):
+            next_len = (2, MAX_ROW_LEN, 3, 2, MAX_ROW_LEN - 1, 5)[number % 6]
+            views.append(make_view(generator, next_len, 1, (next_len, next_len, 1, next_len, 0)[number % 5]))
+        views.append(make_view(generator, (3, 2, 9, MAX_ROW_LEN)[len(views) % 4], 3))
+    stats, run = await run_views(dut, "many_live_rows", [Segment(views)], FillThenTrickle(0.3))
+    assert stats.short_views and stats.empty_views, "no short or empty view"
+    assert run.credit_exhausted_cycles, "credit B never ran out"
+
+
 # pytest entry points
 
 
@@ -854,3 +884,11 @@ def test_pcd_stencil_drain_waits():
 
 def test_pcd_stencil_reset_in_traffic():
     run_test(STENCIL, MODULE, "stencil_reset_in_traffic", seed="stencil_reset_in_traffic")
+
+
+def test_pcd_stencil_short_then_empty():
+    run_test(STENCIL, MODULE, "stencil_short_then_empty", seed="stencil_short_then_empty")
+
+
+def test_pcd_stencil_many_live_rows():
+    run_test(STENCIL, MODULE, "stencil_many_live_rows", seed="stencil_many_live_rows")

@@ -409,6 +409,14 @@ The sign-off page lists each proof with its engine and depth.
   214 cycles at `MAX_ROW_LEN` 512 under the worst link envelope
   (`test_pcd_stream_throughput_tiny_views`, kept as an expected failure). A fourth slot
   would remove it for one such pair but not for two in a row.
+- A trailer that pops during a drain costs the stencil one issue cycle, which a
+  full-rate input never gives back. Views of three pixels at `ROW_LEN` 2 and `NUM_ROWS`
+  2, each followed by an empty view, fill the stencil's input FIFO: input ready falls
+  once every eight cycles and a trailer leaves 89 cycles after its handshake, against a
+  limit of 66 (`test_pcd_stream_short_then_empty`, `test_pcd_stencil_short_then_empty`).
+- After a view whose last row is short, four views shorter than a row overflow the
+  stencil's frame queue during the drain, and input ready falls for 443 cycles at
+  `MAX_ROW_LEN` 512 (`test_pcd_stream_short_row_four_tiny`).
 - The register block shows a forwarded table write to the APB port as a held read,
   because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
   write from the forwarded request. A held-write option in the port would remove this.
