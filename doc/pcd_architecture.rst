@@ -101,9 +101,14 @@ after a short last row, then the received pixels of the last row. The FIFO entry
 item records, from the pushes before it, how many outputs the view would owe if it ended
 there, so the drain starts in the cycle the trailer pops. Headers and trailers that pop
 while a drain runs wait in an eight-entry queue and are issued in order after it, so a
-view of zero or one pixel does not block the FIFO. Pixels of the next views' first rows
-may pop during the drain, because they issue nothing, and are written to the ring behind
-the entries that the drain still reads. Such a pixel waits only while the ownership rules
+view of zero or one pixel does not block the FIFO. A queued trailer carries its drain and
+starts it in the cycle it reaches the head of the queue once the drain ahead of it has
+ended. Whether the trailer was queued or not, the drain's first output, or the trailer
+itself when nothing is owed, is issued in the cycle the drain starts, so a view boundary
+costs no issue cycle. The queue entry also flags a drain of zero or one output, which
+keeps the compares off the issue decision. Pixels of the next views' first rows may pop
+during the drain, because they issue nothing, and are written to the ring behind the
+entries that the drain still reads. Such a pixel waits only while the ownership rules
 below hold it.
 
 Ring entries are freed in order. Outputs are issued in order, and each reads nothing

@@ -135,6 +135,9 @@ module vhc_pcd_stencil
   logic                                                drain_trailer;
   logic                                                header_issue;
   logic                                                frame_load;
+  logic                                                frame_now;
+  logic                                                frame_now_pixel;
+  logic                                                frame_now_trailer;
   logic                                                drain_start;
   logic                                                trailer_now;
   logic                                                trailer_now_pixel;
@@ -305,9 +308,10 @@ module vhc_pcd_stencil
       : pop_first_slot;
 
   // Decide the issue
-  // The drain goes first, then the frames queued behind it in order. A trailer that pops with
-  // nothing queued starts its drain at once and issues its first item in the same cycle, so a
-  // view boundary costs no cycle. A queued trailer takes one cycle to start its drain.
+  // The drain goes first, then the frames queued behind it in order. A trailer starts its drain
+  // and issues its first item, or itself for an empty drain, in the cycle that it pops with
+  // nothing queued or reaches the head of the frame queue with no drain running, so a view
+  // boundary costs no cycle.
   assign frame_head = pcd_queued_frame_t'(frame_bits);
   assign frame_head_frame = pcd_frame_t'(frame_head.body);
   assign frame_header = frame_valid && !frame_head.trailer;
@@ -320,6 +324,9 @@ module vhc_pcd_stencil
   assign header_issue = frame_header && !drain_active && credit_ok;
   assign frame_load = frame_trailer && !drain_active;
   assign frame_take = header_issue || frame_load;
+  assign frame_now = frame_load && credit_ok;
+  assign frame_now_pixel = frame_now && !frame_head.drain_empty;
+  assign frame_now_trailer = frame_now && frame_head.drain_empty;
 
   assign trailer_direct = !drain_active && (!frame_valid || (frame_last && header_issue));
   assign drain_start = pop_trailer && trailer_direct;
@@ -327,13 +334,14 @@ module vhc_pcd_stencil
   assign trailer_now_pixel = trailer_now && (view_drain_count != '0);
   assign trailer_now_trailer = trailer_now && (view_drain_count == '0);
 
-  assign issue_pixel = pop_stream || drain_pixel || trailer_now_pixel;
-  assign issue_trailer = drain_trailer || trailer_now_trailer;
+  assign issue_pixel = pop_stream || drain_pixel || trailer_now_pixel || frame_now_pixel;
+  assign issue_trailer = drain_trailer || trailer_now_trailer || frame_now_trailer;
   assign issue = issue_pixel || issue_trailer || header_issue;
 
   // Mark the last drained pixel, whose right neighbour was never received
   assign issue_last_drained = (drain_pixel && (drain_remaining == PCD_GEOM_W'(1)))
-      || (trailer_now_pixel && (view_drain_count == PCD_GEOM_W'(1)));
+      || (trailer_now_pixel && (view_drain_count == PCD_GEOM_W'(1)))
+      || (frame_now_pixel && frame_head.drain_single);
 
   // Build the issued item at the issue position
   // Rows of a view lie one even pitch apart, so the above and right neighbours are in different
@@ -365,7 +373,7 @@ module vhc_pcd_stencil
     issue_item.right_missing = issue_column_last || issue_last_drained;
     issue_item.above_missing = issue_row_zero;
     issue_item.below_missing = !pop_stream;
-    if (header_issue) begin
+    if (header_issue || frame_now_trailer) begin
       issue_item.body = frame_head_frame;
     end else if (drain_trailer) begin
       issue_item.body = drain_body;
@@ -423,8 +431,14 @@ module vhc_pcd_stencil
   end
 
   // Queue headers and trailers that pop while issues are owed before them
-  assign frame_push  = pop_header || (pop_trailer && !trailer_direct);
-  assign frame_entry = '{trailer: head_trailer, drain_count: view_drain_count, body: head.body};
+  assign frame_push = pop_header || (pop_trailer && !trailer_direct);
+  assign frame_entry = '{
+          trailer: head_trailer,
+          drain_empty: view_drain_count == '0,
+          drain_single: view_drain_count == PCD_GEOM_W'(1),
+          drain_count: view_drain_count,
+          body: head.body
+      };
 
   vhc_fifo #(
       .DEPTH  (FRAME_QUEUE_DEPTH),
@@ -446,7 +460,7 @@ module vhc_pcd_stencil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_active <= 1'b0;
-    end else if ((drain_start && !trailer_now_trailer) || frame_load) begin
+    end else if ((drain_start && !trailer_now_trailer) || (frame_load && !frame_now_trailer)) begin
       drain_active <= 1'b1;
     end else if (drain_trailer) begin
       drain_active <= 1'b0;
@@ -459,7 +473,7 @@ module vhc_pcd_stencil
     end else if (drain_start) begin
       drain_remaining <= view_drain_count - PCD_GEOM_W'(trailer_now_pixel);
     end else if (frame_load) begin
-      drain_remaining <= frame_head.drain_count;
+      drain_remaining <= frame_head.drain_count - PCD_GEOM_W'(frame_now_pixel);
     end else if (drain_pixel) begin
       drain_remaining <= drain_remaining - 1'b1;
     end

@@ -41,8 +41,11 @@ package vhc_pcd_stencil_pkg;
   } pcd_stencil_entry_t;
 
   // Header or trailer waiting for its issue, with the drain that a trailer starts
+  // The drain is also flagged empty or single at the push, to keep the compares off the issue.
   typedef struct packed {
     logic                  trailer;
+    logic                  drain_empty;
+    logic                  drain_single;
     logic [PCD_GEOM_W-1:0] drain_count;
     logic [PCD_BODY_W-1:0] body;
   } pcd_queued_frame_t;

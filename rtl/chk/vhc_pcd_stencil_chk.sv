@@ -644,6 +644,10 @@ module vhc_pcd_stencil_chk
   assert property (@(posedge clk) disable iff (checks_off)
       frame_header && !drain_active && credit_ok |-> header_issue);
 
+  queued_trailer_issues_with_credit :
+  assert property (@(posedge clk) disable iff (checks_off)
+      frame_valid && !frame_header && !drain_active && credit_ok |-> issue);
+
   head_pops_when_free :
   assert property (@(posedge clk) disable iff (checks_off)
       head_valid && !drain_active && !frame_valid && credit_ok |-> head_pop);
