@@ -7,10 +7,6 @@ mode bmc
 # takes minutes: every item popped issues exactly once and in order, each pixel at its own row,
 # column and index and each frame with its own geometry. From the issue, the window and the sums
 # are a fixed pipeline.
-depth 12 from reset, in which
-# up to nine items pop, because each step past it takes minutes: every item popped issues
-# exactly once and in order, each pixel at its own row, column and index and each frame with
-# its own geometry. From the issue, the window and the sums are a fixed pipeline.
 depth 12
 
 [engines]
