@@ -411,10 +411,16 @@ stencil's row slots.
        once every eight cycles (71 cycles over 120 pairs), and a trailer leaves 89
        cycles after its handshake against ``ROW_LEN`` + 64 = 66.
      - medium
-     - open
-     - ``test_pcd_stream.py``: ``test_pcd_stream_short_then_empty`` (fails).
-       ``test_pcd_stencil.py``: ``test_pcd_stencil_short_then_empty`` (fails, the input
-       FIFO fills and credit A stalls the source).
+     - A queued trailer starts its drain and issues its first item, or itself when the
+       drain is empty, in the cycle it reaches the head of the frame queue with no drain
+       running, as a trailer that pops onto an empty queue does. Each queue entry carries
+       drain-empty and single-output flags set at the push, which keep the count compares
+       off the issue decision.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_short_then_empty`` (input ready high in
+       every cycle over 240 views, worst trailer latency 40 cycles).
+       ``test_pcd_stencil.py``: ``test_pcd_stencil_short_then_empty``. The stencil
+       checker's assertion that a queued trailer with no drain running and a credit
+       issues.
    * - PCD8
      - During the drain of a view whose last row is short, the frame queue holds the
        headers and trailers of three views shorter than a row and the next header. With
@@ -422,5 +428,13 @@ stencil's row slots.
        view with one pixel in its last row, four views of one pixel and a full view hold
        input ready low for 443 cycles in a row.
      - medium
-     - open
-     - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_four_tiny`` (fails).
+     - Open, listed in the README's known issues. The run of input ready low is at most
+       466 cycles at ``MAX_ROW_LEN`` 512 over the link envelope, with or without 10%
+       output stalls, and ``ROW_LEN`` - 38 - B cycles in general at the full input rate,
+       where B is the number of beats of the short views. A deeper queue only moves the
+       limit, because a drain of ``ROW_LEN`` cycles can meet about ``ROW_LEN`` / 2 empty
+       views.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_many_tiny`` (four one-pixel,
+       four empty and eight tiny views, and four one-pixel views with 10% output stalls)
+       and ``test_pcd_stream_short_row_four_tiny``, which hold the run to 466 cycles and
+       fail on any other check.

@@ -19,8 +19,8 @@ Parameters
 ===============  =====================  =======  ============================================
 Parameter        Values                 Default  Meaning
 ===============  =====================  =======  ============================================
-``MAX_ROW_LEN``  power of two, 8 to     512      Largest ``ROW_LEN``, and the depth of each
-                 2,048                           row slot
+``MAX_ROW_LEN``  power of two, 8 to     512      Largest ``ROW_LEN``. The stencil's pixel
+                 2,048                           ring holds 2 x ``MAX_ROW_LEN`` + 64 pixels
 ``MAX_PIXELS``   power of two, 2        16,384   Largest ``ROW_LEN`` x ``NUM_ROWS``, and the
                  ``MAX_ROW_LEN`` to              depth of the pixel table
                  65,536

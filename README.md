@@ -351,8 +351,8 @@ layout and the gate-level run) is not done. Every feature below is built and tes
 ```
  AXIS in ─> ingest ─> pileup ─> repair ─> stencil ─> matrix ─> egress ─> AXIS out
  (64b)      framing,  rate u,   invalid   FIFO,      M C' -    FIFO      (128b)
-            CRC-32,   curves,   pixels    3 row      K S,      (512)
-            checks    C x k     from row  slots,     round,
+            CRC-32,   curves,   pixels    pixel      K S,      (512)
+            checks    C x k     from row  ring,      round,
               ▲                 neighbours sums      saturate    │
               └─ credit A (stencil FIFO) ──┘ ▲ └─ credit B ──────┘
  APB4 ─> vhc_pcd_ctrl: registers, counters, interrupt
@@ -383,7 +383,7 @@ Features:
   swaps taken at a header, refused while the shadow set is still in use.
 - `ROW_LEN` from 2 to `MAX_ROW_LEN` and `NUM_ROWS` from 1, with `ROW_LEN` x `NUM_ROWS` up
   to `MAX_PIXELS`, taken per view. `MAX_ROW_LEN` (default 512) and `MAX_PIXELS` (default
-  16,384) size the row slots and the pixel table.
+  16,384) size the stencil's pixel ring and the pixel table.
 - APB4 registers, 18 saturating event counters (width `COUNT_W`) with interrupt status
   and one level interrupt.
 
@@ -392,39 +392,36 @@ Features:
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Correction | bit-exact to the model, within 1 output LSB of float64 | every output beat of every test equal to the model; worst 0.538 LSB from float64 (random tables and coefficients, flux sweep past the out-of-range point, repairs); the specification's bound is 0.8125 LSB | `make test` (`test_pcd_stream.py`) |
-| Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle over 33,026 beats at 512/16,384 (output ready low in 10.0% of cycles); missed for a short view followed by a view shorter than a row (known issues) | `make test` (`test_pcd_stream.py`, throughput) |
+| Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle over 33,026 beats at 512/16,384 (output ready low in 10.0% of cycles), and after views whose last row is short followed by one to three views shorter than a row, alone, in pairs and at random sizes with 10% output stalls; missed after a short last row and four or more views shorter than a row, up to 466 cycles low (known issues) | `make test` (`test_pcd_stream.py`: `throughput`, `throughput_tiny_views`, `short_row_*`) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
 | Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
-| Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 7 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's slot ownership to depth 14 and its order to depth 12 (bounded, because each further step took minutes) | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +85.3 ps before placement, data pins only; 233,320 standard cells (24,709 sequential) and 57 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 44 fakeregfile_128x64, 3 fakeregfile_64x64), 75,318 um^2 | `make synth BUILDS=pcd` |
+| Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 8 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +176.2 ps before placement, data pins only; 236,489 standard cells (25,323 sequential) and 51 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 38 fakeregfile_128x64, 3 fakeregfile_64x64), 73,994 um^2. Measured with the pixel ring before a queued trailer was made to issue in its first cycle at the head of the frame queue | `make synth BUILDS=pcd` |
 
 The sign-off page lists each proof with its engine and depth.
 
 ### Known issues
 
-- A view whose last row is short, followed by a view shorter than one row and then a
-  full view, needs more values than the three row slots hold at the short view's
-  trailer. The full view's first row then waits for the drain, and input ready falls for
-  214 cycles at `MAX_ROW_LEN` 512 under the worst link envelope
-  (`test_pcd_stream_throughput_tiny_views`, kept as an expected failure). A fourth slot
-  would remove it for one such pair but not for two in a row.
-- A trailer that pops during a drain costs the stencil one issue cycle, which a
-  full-rate input never gives back. Views of three pixels at `ROW_LEN` 2 and `NUM_ROWS`
-  2, each followed by an empty view, fill the stencil's input FIFO: input ready falls
-  once every eight cycles and a trailer leaves 89 cycles after its handshake, against a
-  limit of 66 (`test_pcd_stream_short_then_empty`, `test_pcd_stencil_short_then_empty`).
-- After a view whose last row is short, four views shorter than a row overflow the
-  stencil's frame queue during the drain, and input ready falls for 443 cycles at
-  `MAX_ROW_LEN` 512 (`test_pcd_stream_short_row_four_tiny`).
+- The throughput target is missed after a view whose last row is short, followed by
+  four or more views shorter than a row (empty ones included) and then a full view. The
+  headers and trailers of those views fill the stencil's eight-entry frame queue, so the
+  next header waits for the short row's drain of `ROW_LEN` outputs while the 64-entry
+  input FIFO fills behind it. Input ready falls for up to 466 cycles at `MAX_ROW_LEN`
+  512 (`ROW_LEN` 512, `NUM_ROWS` 4), with the output always ready or low in 10% of cycles,
+  and for `ROW_LEN` - 38 - B cycles in general at the full input rate, where B is the
+  number of beats of the views shorter than a row. The tests
+  `test_pcd_stream_short_row_many_tiny` and `test_pcd_stream_short_row_four_tiny` hold
+  the run to that figure and fail on any other check as usual.
 - The register block shows a forwarded table write to the APB port as a held read,
   because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
   write from the forwarded request. A held-write option in the port would remove this.
-- The block is 233,320 standard cells at its default sizes, over the 40,000 of a whole
+- The block is 236,489 standard cells at its default sizes, over the 40,000 of a whole
   layout here, so its layout must run at reduced `MAX_PIXELS` and `MAX_ROW_LEN`. Each
-  row slot entry is 148 bits, three macro lanes, because the centre's flags and raw C0
-  are stored with its C'.
+  entry of the stencil's pixel ring is 148 bits, three macro lanes, because a pixel's
+  flags and raw C0 are stored with its C'.
 - Mutants, layout and the gate-level run of the block have not been done, and its
   checkers' cover properties are not yet counted by `make coverage`.
-- The stencil's slot-ownership and order proofs are bounded (depths 14 and 12), because
-  ABC PDR proved only the addressing checks within ten minutes.
+- The stencil's ownership, ring and order proofs are bounded (depths 14, 16 and 12) and
+  run at `MAX_ROW_LEN` 4 and 2 with the smallest rings, because each further step took
+  minutes. The full-size ring is covered by simulation only.
