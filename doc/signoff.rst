@@ -110,12 +110,18 @@ Proof                   Property
                         TABLE_ID or valid bit of a set named by the open view or an item in
                         flight, and never meets a pile-up read. Requests are assumed at least
                         two cycles after the previous response.
-``pcd_stencil_slot``    Bounded, depth 14 (ABC BMC), up to 11 items. Every pixel is written
-                        to its own slot entry, no entry is overwritten before its last read,
-                        and no entry is read and written in one cycle. The input FIFO and
-                        the output credits are cut and driven freely.
-``pcd_stencil_order``   Bounded, depth 12 (ABC BMC). Every popped item is issued once, in
-                        order, at its own row, column and index.
+``pcd_stencil_slot``    Bounded, depth 14 (ABC BMC), up to 11 items, with ``MAX_ROW_LEN`` 4,
+                        a ring of 10 entries and two first-pixel registers. Every pixel is
+                        written to its own ring entry, no entry or register is overwritten
+                        before its last read, every read finds the neighbour it needs, and
+                        no RAM is read or written twice in a cycle. The input FIFO and the
+                        output credits are cut and driven freely.
+``pcd_stencil_ring``    Bounded, depth 16 (ABC BMC), up to 13 items. The same properties with
+                        ``MAX_ROW_LEN`` 2 and a ring of 6 entries, so that the ring wraps and
+                        a first row that pops during a drain meets the ring's limit.
+``pcd_stencil_order``   Bounded, depth 12 (ABC BMC), with ``MAX_ROW_LEN`` 4 and a ring of 10
+                        entries. Every popped item is issued once, in order, at its own row,
+                        column and index.
 ======================  ========================================================================
 
 Implementation checks
