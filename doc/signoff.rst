@@ -140,14 +140,26 @@ Target           What was run
                  (7,083 sequential) and 6 register-file macros. Hold at BC is -211.5 ps
                  on 179 endpoints with the ideal clock, mostly outputs against the
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
+``make synth``   The photon-counting engine (``make synth BUILDS=pcd``) at its default
+(photon-         sizes with the current constraints and the pixel ring: setup met at WC
+counting)        with +215.6 ps before placement, 238,042 standard cells (25,339
+                 sequential) and 51 macros, 74,199 um^2. Hold at BC is -271.5 ps on 237
+                 endpoints with the ideal clock, before the layout's clock tree and hold
+                 repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
                  top level is laid out with the units as macros. With the current
                  constraints and cell list, ``vhc_egress`` and ``vhc_badchan`` pass in
-                 SE (table below). ``vhc_correct`` fails hold at BC by 35.8 ps on its
-                 outputs at the flow's default hold margin, and ``vhc_capture``
-                 stopped in detailed routing. The other units, the SE top level and
-                 all of DE were not run with the current files. ``vhc_table_mgr``,
-                 ``vhc_ctrl`` and ``vhc_ingest`` passed only with the earlier files.
+                 SE, their reset paths included (tables below). ``vhc_table_mgr``
+                 stopped at clock tree synthesis in two attempts, at hold margins of
+                 40 and 0 ps, when hold repair reached the resizer's buffer limit.
+                 ``vhc_correct`` fails hold at BC by 35.8 ps on its outputs at the
+                 flow's default hold margin, and ``vhc_capture`` stopped in detailed
+                 routing. The other units, the SE top level and all of DE were not
+                 run with the current files. ``vhc_ctrl`` and ``vhc_ingest`` passed
+                 only with the earlier files.
+``make pnr``     Not run. ``syn/run_pnr.sh`` takes the engine's builds and the
+(photon-         compressor only.
+counting)
 ``make pnr``     Not met after two attempts. Laid out whole with a 30 ps hold margin,
 (compressor)     the compressor routes every net with no DRC violation and meets
                  setup, but misses hold at BC by 18.8 ps on 14 output ports. With a
@@ -204,6 +216,17 @@ endpoint, and 60 ps stopped clock tree synthesis at the resizer's buffer limit.
 ``DFFHQx4`` is on the don't-use list of every design, because synthesis otherwise maps
 every flop without reset to it for its true Q output, and the resizer cannot replace it.
 
+The reset guarantee of the interface specifications starts at the second rising edge of
+``clk`` at which ``rst_n`` is low. ``rst_n`` can fall at any moment before the first such
+edge, so at least one full period passes before the second. The layout report therefore
+turns on the timer's preset and clear arcs, which ordinary timing leaves out, and times
+every path from ``rst_n`` through the asynchronous clears to the outputs within one
+cycle, with the port delays above, at WC and BC (``syn/reset_paths.tcl``). A hardened
+unit checks every output, and a top level the outputs that its Reset section names,
+from reset timing models that each unit's report writes with the clear arcs kept
+(``syn/reset_report.tcl``). A design fails when a figure is missing or negative, or
+when no path is found.
+
 Layout results
 --------------
 
@@ -223,7 +246,27 @@ Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup
 ``vhc_badchan``    19,749 (3,521)      925 (4.7%)     1       8,022 um^2   +833.7 / +1,225.9    +46.8 / +9.1       40 ps   pass, no DRC, 0 unrouted
 ``vhc_capture``                                                                                                    0 ps    stopped in detailed routing
                                                                                                                            at 30%, out of memory
+``vhc_table_mgr``                      4,240 at CTS   8                                         -272.3 at CTS      40 ps   stopped at CTS, buffer
+                                                                                                                           limit
+``vhc_table_mgr``                      4,239 at CTS   8                                         -205.5 at CTS      0 ps    stopped at CTS, buffer
+                                                                                                                           limit
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
+
+The two ``vhc_table_mgr`` runs give the worst hold slack at BC that clock tree synthesis
+left when it stopped. Before its hold repair 1,203 endpoints failed, by up to 399.7 ps,
+nearly all of them flops that take an input port or ``rst_n`` directly (README, known
+issues). ``vhc_egress`` and ``vhc_badchan`` were laid out again from the same files with
+the reset path check and gave the same figures as above, with the reset paths below.
+
+===============  =====================  =====================  ==================
+Design           Reset WC (ps)          Reset BC (ps)          Outputs reached
+===============  =====================  =====================  ==================
+``vhc_egress``   +312.1                 +768.1                 6 of 69
+``vhc_badchan``  +497.1                 +856.6                 2 of 82
+===============  =====================  =====================  ==================
+
+The outputs that no path reaches, such as data fields, come from flops without reset.
+With the clear arcs off the timer found no path from ``rst_n`` to any output.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~

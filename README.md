@@ -86,7 +86,7 @@ make lint test elab coverage mutants formal
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
 | `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor, and `make synth BUILDS=pcd` for the photon-counting engine at its default sizes. Not part of CI. |
-| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design. Not part of CI. |
+| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
 On a clean clone `bash .ci/run` passed in about 74 minutes (4,440 s) on 2 of the 8 cores
@@ -123,7 +123,8 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. With the current constraints and cell list, `vhc_egress` (attempt 2) and `vhc_badchan` pass (SE, 16 converters), `vhc_correct` fails hold at BC by 35.8 ps on its outputs at the flow's default hold margin, and `vhc_capture` stopped in detailed routing. The other units, both top levels and DE were not run with the current files (table below and known issues) | `make pnr` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. With the current constraints and cell list, `vhc_egress` (attempt 2) and `vhc_badchan` pass (SE, 16 converters). `vhc_table_mgr` stopped at clock tree synthesis in both attempts, `vhc_correct` fails hold at BC by 35.8 ps on its outputs at the flow's default hold margin, and `vhc_capture` stopped in detailed routing. The other units, both top levels and DE were not run with the current files (table below and known issues) | `make pnr` |
+| Reset assertion | outputs low from the second rising edge of `clk` at which `rst_n` is low (interface specification, Reset), so the path from `rst_n` through the clears to the outputs fits one cycle | met where it was timed: `vhc_egress` +312.1 ps (WC) and +768.1 ps (BC), `vhc_badchan` +497.1 and +856.6 ps (SE, 16 converters). Not timed for the other units, the top levels, the compressor and the photon-counting engine, which have no layout with the current files | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gave the figures below, with the constraints in force
@@ -141,9 +142,11 @@ tree is built.
 output hold margin of the SDC, `DFFHQx4` left out of synthesis) gave the figures below,
 read by `syn/pnr_report.py` from the final layout and timed on extracted parasitics. The
 hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, 40 ps in
-`syn/config.mk`. Units not in the table have not been laid out with the current files,
-and neither have the SE top level and DE. The sign-off page keeps the figures of the
-earlier files as history.
+`syn/config.mk`. `vhc_egress` (attempt 2) and `vhc_badchan` were laid out again with the
+reset path check, from the same files, and gave the same figures, with the reset paths
+in the measured results above. Units not in the table have not been laid out with the
+current files, and neither have the SE top level and DE. The sign-off page keeps the
+figures of the earlier files as history.
 
 | Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Hold margin | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -152,12 +155,21 @@ earlier files as history.
 | `vhc_correct`, attempt 1 | 22,459 (2,449) | 2,792 (12.4%) | 0 | 7,418 um^2 | 0 | 0 of 22,826 | +551.4 / +1,217.2 ps | +53.7 / -35.8 ps | 0 ps | fails hold at BC on output ports (total -4,596.6 ps) | `make pnr` |
 | `vhc_badchan`, attempt 1 | 19,749 (3,521) | 925 (4.7%) | 1 | 8,022 um^2 | 0 | 0 of 19,693 | +833.7 / +1,225.9 ps | +46.8 / +9.1 ps | 40 ps | pass | `make pnr` |
 | `vhc_capture`, attempt 1 | | | | | | | | | 0 ps | stopped in detailed routing at 30%, when it had taken 14.8 GB beside another layout and the machine ran out of memory | `make pnr` |
+| `vhc_table_mgr`, attempt 1 | | 4,240 at CTS | 8 | | | | | worst -272.3 ps at CTS (total -48,560.6 ps) | 40 ps | stopped at clock tree synthesis, when hold repair reached the resizer's buffer limit | `make pnr` |
+| `vhc_table_mgr`, attempt 2 | | 4,239 at CTS | 8 | | | | | worst -205.5 ps at CTS (total -43,875.6 ps) | 0 ps | stopped at clock tree synthesis, when hold repair reached the resizer's buffer limit; before repair 1,203 endpoints failed hold, worst -399.7 ps | `make pnr` |
 
 ## Known issues
 
 - Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
   top level with the units as macros. With the current constraints and cell list
-  `vhc_egress` and `vhc_badchan` pass (table above). `vhc_correct` missed hold at BC by 35.8 ps on its
+  `vhc_egress` and `vhc_badchan` pass (table above). `vhc_table_mgr`, whose table port
+  changed, stopped at clock tree synthesis in both attempts, at hold margins of 40 and
+  0 ps, because hold repair reached the resizer's buffer limit of about 4,240 buffers
+  with up to 272.3 ps still missing. The 1,203 endpoints that fail hold before repair
+  are nearly all flops that take an input port or `rst_n` directly, and a hold slack of
+  -399.7 ps against the 272 ps input minimum delay means that the unit's clock tree
+  reaches those flops about 650 ps after the port at BC, far beyond the 240 ps
+  insertion delay that the constraints give every neighbour. `vhc_correct` missed hold at BC by 35.8 ps on its
   outputs at the flow's default hold margin, and `vhc_capture` was stopped in detailed
   routing when the machine ran out of memory beside another layout, so it needs a run
   of its own. The other units, the SE top level, every DE design and `make gl` on routed
@@ -175,8 +187,19 @@ earlier files as history.
   `vhc_tracker` and of the compressor at the resizer's buffer limit. A repair aimed at
   the output ports alone needs more than the flow's own variables.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
-  utilization, whose clock sinks saw 244.1 to 490.5 ps at BC. In the final layout at
-  50% they see 295.5 to 410.7 ps, so the figure still lies below the largest one.
+  utilization, whose clock sinks saw 244.1 to 490.5 ps at BC, and its final layout with
+  the earlier files at 50% saw 295.5 to 410.7 ps. With the current files the tree of
+  `vhc_table_mgr` is deeper (first bullet), while `vhc_egress` sees 89.6 to 110.4 ps and
+  `vhc_badchan` 138.3 to 176.4 ps at BC, so one figure for every port no longer fits the
+  units.
+- The reset path check runs on every design that `make pnr` lays out, but only
+  `vhc_egress` and `vhc_badchan` have been laid out with it. A top level built from
+  hardened units times its reset paths from reset timing models that each unit's report
+  writes. This OpenSTA writes about the WC delays into a unit's BC model (`vhc_egress`:
+  786.7 ps from `clk` to `m_axis_tvalid` in the BC model against 787.7 ps at WC,
+  although its BC clock tree is about 60 ps faster), which makes the top level's reset
+  figure at BC pessimistic and may make its ordinary hold check at BC optimistic. No top
+  level has been laid out, so neither has been seen in a run.
 - The fast-corner (BC) cell libraries of the flow are of mixed releases, and the timer
   warns that some arcs of the fast XOR cells have no match in the slow library. The hold
   figures at BC rest on those libraries as they are.
@@ -397,7 +420,7 @@ Features:
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
 | Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
 | Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 8 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +176.2 ps before placement, data pins only; 236,489 standard cells (25,323 sequential) and 51 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 38 fakeregfile_128x64, 3 fakeregfile_64x64), 73,994 um^2. Measured with the pixel ring before a queued trailer was made to issue in its first cycle at the head of the frame queue | `make synth BUILDS=pcd` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +215.6 ps before placement, data pins only; 238,042 standard cells (25,339 sequential) and 51 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 38 fakeregfile_128x64, 3 fakeregfile_64x64), 74,199 um^2 | `make synth BUILDS=pcd` |
 
 The sign-off page lists each proof with its engine and depth.
 
@@ -416,7 +439,7 @@ The sign-off page lists each proof with its engine and depth.
 - The register block shows a forwarded table write to the APB port as a held read,
   because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
   write from the forwarded request. A held-write option in the port would remove this.
-- The block is 236,489 standard cells at its default sizes, over the 40,000 of a whole
+- The block is 238,042 standard cells at its default sizes, over the 40,000 of a whole
   layout here, so its layout must run at reduced `MAX_PIXELS` and `MAX_ROW_LEN`. Each
   entry of the stencil's pixel ring is 148 bits, three macro lanes, because a pixel's
   flags and raw C0 are stored with its C'.
