@@ -79,7 +79,7 @@ make lint test elab coverage mutants formal
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, on the compressor and on the photon-counting engine (at its default and smallest sizes), with and without the bound checkers, and slang on the macro mapping. Waivers are in `scripts/verilator.vlt` with their reasons. |
-| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. The engine's top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. The compressor's tests (`test_pc_*.py`, `dv/units/pc_*`) run at its default `MAX_ROW_LEN` of 256, and at 4,095 and 128 where a test needs it. The photon-counting engine's tests (`test_pcd_*.py`, `dv/units/pcd_*`) run at `MAX_ROW_LEN` 16 and `MAX_PIXELS` 256, and the throughput and latency tests at the default 512 and 16,384. Set `VHC_COVERAGE=0` for faster local runs. |
+| `make test` | Every cocotb test under `dv/` on Verilator with assertions and coverage counting on, in parallel with pytest-xdist. The engine's top-level tests run at 4 converters, and the throughput, read-wait and mask tests at 512. The compressor's tests (`test_pc_*.py`, `dv/units/pc_*`) run at its default `MAX_ROW_LEN` of 256, and at 4,095 and 128 where a test needs it. The photon-counting engine's tests (`test_pcd_*.py`, `dv/units/pcd_*`) run at `MAX_ROW_LEN` 16 and `MAX_PIXELS` 256, and the throughput, latency and short-view tests at the default 512 and 16,384. Set `VHC_COVERAGE=0` for faster local runs. |
 | `make elab` | Yosys reads both builds at 4 and 512 converters, the compressor with `MAX_ROW_LEN` 256 and 4,095, and the photon-counting engine at 512/16,384 and 16/256, and fails on any latch, combinational loop, undriven or multiply driven net. |
 | `make coverage` | Merges the line, branch and cover-point counts of the last `make test` (running it first when its data is missing or older than the RTL), reports them per file, in total and per block, and fails when the engine, the compressor or the photon-counting engine is below 90% of its lines or branches, or on any unhit cover point. The bound checkers and the RAM simulation models are not counted. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
 | `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. Only a failing test or the testbench's cycle watchdog counts as a kill. |
@@ -89,9 +89,10 @@ make lint test elab coverage mutants formal
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` passed in about 74 minutes (4,440 s) on 2 of the 8 cores
-of the development machine (`taskset`), while two layout runs kept the machine busy: 37
-minutes of tests, 29 of mutant runs and 5 of proofs. It was not timed on 8 cores.
+On a clean clone `bash .ci/run` took about 58 minutes (3,480 s) on 2 of the 8 cores of
+the development machine (`taskset`), while a layout and a synthesis run kept the other
+cores busy: 26 minutes of tests, 22 of mutant runs and 8 of proofs. The sign-off page
+gives the run in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
