@@ -45,7 +45,9 @@ the development machine (``taskset``), while a layout and a synthesis run kept t
 cores busy: 1,553 s of tests, 1,337 s of mutant runs and about 8 minutes of proofs. That
 run stopped at ``make coverage`` on two exclusions whose lines had moved; with them moved
 to their lines, ``make coverage mutants formal`` passed on the same clone in 1,888 s, and
-the time above adds the two parts. FINAL_RUN
+the time above adds the two parts. The whole of ``bash .ci/run`` then passed on a clean
+clone with all 8 cores in 1,344 s (22 minutes): 518 s of tests, 384 s of mutant runs and
+about 6 minutes of proofs.
 
 Proofs
 ------

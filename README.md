@@ -91,8 +91,8 @@ make lint test elab coverage mutants formal
 
 On a clean clone `bash .ci/run` took about 58 minutes (3,480 s) on 2 of the 8 cores of
 the development machine (`taskset`), while a layout and a synthesis run kept the other
-cores busy: 26 minutes of tests, 22 of mutant runs and 8 of proofs. The sign-off page
-gives the run in detail.
+cores busy: 26 minutes of tests, 22 of mutant runs and 8 of proofs. On all 8 cores it
+passed in 22 minutes (1,344 s). The sign-off page gives both runs in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
