@@ -11,7 +11,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import vhc_model as vm
-from tb.axi import BURST_INCR, AxiProtocolError
+from tb.axi import BURST_INCR
+from tb.axi import _bit as axi_bit
 from tb.env import VhcEnv
 from tb.runner import SimConfig, run_test
 from test_tables import entries, region_size
@@ -235,10 +236,7 @@ class PortMaster:
         self.read_source_closed = True
 
     def _bit(self, name: str) -> int:
-        value = getattr(self.dut, f"s_axi_{name}").value
-        if not value.is_resolvable:
-            raise AxiProtocolError(f"AXI: s_axi_{name} is {value}")
-        return int(value)
+        return axi_bit(getattr(self.dut, f"s_axi_{name}"))
 
     def _sample(self) -> dict:
         sample = {
