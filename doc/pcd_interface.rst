@@ -342,8 +342,14 @@ drains 0.9 beats a cycle. The backlog grows by at most 0.1 x 1,792 = 180 beats, 
 40 more with random stalls, which the 512-entry output buffer holds. Under longer output
 stalls ``s_axis_tready`` goes low and nothing is lost.
 
-Latency. While ``m_axis_tready`` has been high in every cycle since the view's header,
-the view's trailer beat leaves within ROW_LEN + 64 cycles of the trailer's handshake.
+Latency. Beats leave in input order, so a view's trailer beat also waits for every beat
+of an earlier view that is still inside the block. Let H be the number of output beats of
+earlier views that leave after the handshake of the view's header. While
+``m_axis_tready`` has been high in every cycle since that handshake, the view's trailer
+beat leaves within ROW_LEN + 64 + H cycles of the trailer's handshake. H is 0 when every
+beat of earlier views has left by the header's handshake, and the bound is then
+ROW_LEN + 64 cycles. Output stalls and runs of ``s_axis_tready`` low leave such a
+backlog, and it shrinks only in cycles in which the input delivers no beat.
 
 Table sets
 ----------
