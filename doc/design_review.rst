@@ -428,12 +428,10 @@ stencil's row slots.
        view with one pixel in its last row, four views of one pixel and a full view hold
        input ready low for 443 cycles in a row.
      - medium
-     - Open, listed in the README's known issues. The run of input ready low is at most
-       466 cycles at ``MAX_ROW_LEN`` 512 over the link envelope, with or without 10%
-       output stalls, and ``ROW_LEN`` - 38 - B cycles in general at the full input rate,
-       where B is the number of beats of the short views. A deeper queue only moves the
-       limit, because a drain of ``ROW_LEN`` cycles can meet about ``ROW_LEN`` / 2 empty
-       views.
+     - Open, listed in the README's known issues with the length of the run. Any view's
+       last-row drain can meet four such views, not only a short row's. A deeper queue
+       only moves the limit, because a drain of ``ROW_LEN`` cycles can meet about
+       ``ROW_LEN`` / 2 empty views.
      - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_many_tiny`` (four one-pixel,
        four empty and eight tiny views, and four one-pixel views with 10% output stalls)
        and ``test_pcd_stream_short_row_four_tiny``, which hold the run to 466 cycles and

@@ -123,12 +123,11 @@ pixel of a row whose first output has not been issued. The checker tags every en
 register with the pixel written into it and asserts that every read finds the neighbour
 it needs, and that no RAM sees two reads or two writes in one cycle.
 
-During the drain of a short last row, the frame queue holds the headers and trailers of
-up to three views shorter than a row, empty ones included, and the next header. After a
-short last row and four or more such views, the next header waits for the drain to end,
-and ``s_axis_tready`` falls for up to 466 cycles at ``MAX_ROW_LEN`` 512, or for
-``ROW_LEN`` - 38 - B cycles at the full input rate, where B is the number of beats of
-those views.
+During the drain of a view's last row, the frame queue holds the headers and trailers of
+up to three views shorter than a row, empty ones included, and the next header. When four
+or more such views arrive before the drain ends, the next header waits for it, and
+``s_axis_tready`` falls if the input FIFO fills first. The README's known issues give the
+length of that run.
 
 Credits
 -------

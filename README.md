@@ -418,7 +418,7 @@ Features:
 | Correction | bit-exact to the model, within 1 output LSB of float64 | every output beat of every test equal to the model; worst 0.538 LSB from float64 (random tables and coefficients, flux sweep past the out-of-range point, repairs); the specification's bound is 0.8125 LSB | `make test` (`test_pcd_stream.py`) |
 | Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle over 33,026 beats at 512/16,384 (output ready low in 10.0% of cycles), and after views whose last row is short followed by one to three views shorter than a row, alone, in pairs and at random sizes with 10% output stalls; missed after a short last row and four or more views shorter than a row, up to 466 cycles low (known issues) | `make test` (`test_pcd_stream.py`: `throughput`, `throughput_tiny_views`, `short_row_*`) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
-| Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views | `make test` (`test_pcd_stream.py`, latency) |
+| Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 551 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 66 at `ROW_LEN` 16 (limit 80) over 35 views; can be missed when the header finds a backlog of earlier views' beats, which the specification adds to the bound (known issues) | `make test` (`test_pcd_stream.py`, latency) |
 | Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
 | Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 8 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +215.6 ps before placement, data pins only; 238,042 standard cells (25,339 sequential) and 51 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 38 fakeregfile_128x64, 3 fakeregfile_64x64), 74,199 um^2 | `make synth BUILDS=pcd` |
@@ -427,16 +427,26 @@ The sign-off page lists each proof with its engine and depth.
 
 ### Known issues
 
-- The throughput target is missed after a view whose last row is short, followed by
-  four or more views shorter than a row (empty ones included) and then a full view. The
-  headers and trailers of those views fill the stencil's eight-entry frame queue, so the
-  next header waits for the short row's drain of `ROW_LEN` outputs while the 64-entry
-  input FIFO fills behind it. Input ready falls for up to 466 cycles at `MAX_ROW_LEN`
-  512 (`ROW_LEN` 512, `NUM_ROWS` 4), with the output always ready or low in 10% of cycles,
-  and for `ROW_LEN` - 38 - B cycles in general at the full input rate, where B is the
-  number of beats of the views shorter than a row. The tests
-  `test_pcd_stream_short_row_many_tiny` and `test_pcd_stream_short_row_four_tiny` hold
-  the run to that figure and fail on any other check as usual.
+- The throughput target can be missed when four or more views shorter than a row (empty
+  ones included) arrive while a view's last row drains, at the full input rate, and
+  another view follows them. The headers and trailers of those views fill the stencil's
+  eight-entry frame queue, so the next header waits for the drain to end while the
+  64-entry input FIFO fills behind it. When the input FIFO is empty as the drain starts,
+  input ready falls for about `ROW_LEN` - 38 - B cycles where that is positive, B being
+  the smallest number of output beats in any four consecutive views of those shorter
+  than a row. With four empty views that is `ROW_LEN` - 46 cycles, 466 at `ROW_LEN` 512.
+  A drain that starts while the input FIFO still holds beats, for example after an
+  earlier run of input ready low, can hold input ready low for longer, up to nearly the
+  whole drain of `ROW_LEN` outputs. The tests `test_pcd_stream_short_row_many_tiny` and
+  `test_pcd_stream_short_row_four_tiny` drive the first case after a short last row at
+  `MAX_ROW_LEN` 512, with the output always ready or low in 10% of cycles, hold the run
+  to 466 cycles and fail on any other check as usual. No test drives a drain that starts
+  with beats in the input FIFO.
+- The latency target can be missed by a view whose header finds beats of earlier views
+  still inside the block, as an output stall or a run of input ready low can leave.
+  Those beats leave first. The interface specification of the engine (Flow control and
+  performance) adds them to the bound. The latency tests hold every view they measure to
+  `ROW_LEN` + 64 cycles, and no test checks the added term.
 - The register block shows a forwarded table write to the APB port as a held read,
   because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
   write from the forwarded request. A held-write option in the port would remove this.
