@@ -114,7 +114,8 @@ Proof                   Property
 ``pcd_table``           Unbounded (ABC PDR). The table port never reads or writes any table,
                         TABLE_ID or valid bit of a set named by the open view or an item in
                         flight, and never meets a pile-up read. Requests are assumed at least
-                        two cycles after the previous response.
+                        two cycles after the previous response, and pile-up reads only for a
+                        set with an item in flight or leaving ingest in that cycle.
 ``pcd_stencil_slot``    Bounded, depth 14 (ABC BMC), up to 11 items, with ``MAX_ROW_LEN`` 4,
                         a ring of 10 entries and two first-pixel registers. Every pixel is
                         written to its own ring entry, no entry or register is overwritten

@@ -135,7 +135,7 @@ module pcd_table_fv
   end
 
   // Items name the set of their view, leave the matrix only once counted, and never exceed
-  // what the credits allow. Pile-up reads only the set of an item in flight.
+  // what the credits allow. Pile-up reads only the set of an item in flight or entering.
   always_comb begin
     if (item_in) begin
       assume ((item_in_set == view_set) || ((previous_hold != '0) && (item_in_set == previous_set)));
@@ -145,7 +145,7 @@ module pcd_table_fv
       assume (count[item_out_set] != '0);
     end
     if (pixel_read) begin
-      assume (count[pixel_set] != '0);
+      assume ((count[pixel_set] != '0) || (item_in && (item_in_set == pixel_set)));
     end
     if (curve_read) begin
       assume (count[curve_set] != '0);

@@ -136,9 +136,12 @@ module vhc_pcd_table_proof_chk
   assert property (@(posedge clk) disable iff (checks_off)
       matrix_table_item_valid |-> count[matrix_table_item_set] != '0);
 
+  // Pile-up reads the pixel table in the cycle that ingest hands the item over, before the
+  // count includes it, so after an idle link the reading item can be its set's only one.
   pixel_reads_name_sets_in_flight :
   assert property (@(posedge clk) disable iff (checks_off)
-      pileup_table_pixel_read |-> count[pileup_table_pixel_set] != '0);
+      pileup_table_pixel_read |-> count[pileup_table_pixel_set] != '0
+      || (ingest_table_item_valid && ingest_table_item_set == pileup_table_pixel_set));
 
   curve_reads_name_sets_in_flight :
   assert property (@(posedge clk) disable iff (checks_off)
