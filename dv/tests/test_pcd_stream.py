@@ -20,6 +20,7 @@ from tb.pcd_env import (
     PcdEnv,
     ReadyPattern,
     envelope_excess,
+    view_beats,
 )
 from tb.runner import SimConfig, run_test
 from tests.cases import pcd_data
@@ -40,6 +41,13 @@ SWEEP_PAST_PEAK = 1.6
 STALL_VIEWS = 16
 MIXED_ROUNDS = 8
 MIXED_VIEWS = 8
+
+# Idle link between a header and its first pixel: from 36 cycles the header has left the
+# block, so the first pixel's table read is the only item of its set in flight
+HEADER_GAPS = (35, 36, 40, 100, IDLE_CYCLES)
+HEADER_GAP_SWAP = 100
+HEADER_GAP_SWAP_OFFSETS = 10
+HEADER_GAP_WRITES = 6
 
 # The specification's longest run of s_axis_tready low under the throughput target: none
 READY_LOW_LIMIT = 0
@@ -508,6 +516,65 @@ async def stream_idle_after_view(dut):
     assert worst <= env.model.row_len + LATENCY_MARGIN
 
 
+def split_view(env: PcdEnv, name: str, pixels: int):
+    """Beats of the next view, to be sent in parts."""
+    view = env.next_view_number
+    env.next_view_number += 1
+    counts = pcd_data.random_counts(named(name), pixels)
+    return view_beats(view, counts, "good", int(env.rng.integers(0, 1 << 32)))
+
+
+async def gap_ready(dut, name: str, table_id: int) -> PcdEnv:
+    """Enabled block whose active set was swapped in by a first full view."""
+    env = await started(dut)
+    await env.configure(enable=True, rate_scale=pcd_data.rate_scale_for(DEAD_TIME_MEAN, FULL_SCALE_COUNT))
+    await env.load(physical_tables(env, named(f"{name}_tables"), bad_kind="alone", table_id=table_id))
+    env.send_view(sweep_counts(named(f"{name}_first"), geometry(env)))
+    await env.wait_idle()
+    return env
+
+
+@cocotb.test()
+async def stream_header_gap(dut):
+    """A header, an idle link long enough for it to leave the block, then the view's pixels
+    and trailer: the first pixel reads its table set while nothing else of the set is in flight."""
+    env = await gap_ready(dut, "gap", 0xA00)
+    for gap in HEADER_GAPS:
+        for size in (3, geometry(env)):
+            data, user, last = split_view(env, f"gap_{gap}_{size}", size)
+            env.send(data[:1], user[:1], last[:1])
+            await ClockCycles(dut.clk, gap)
+            env.send(data[1:], user[1:], last[1:])
+            await env.wait_idle()
+        env.log.info(f"stream: header gap {gap}: {env.scoreboard.views_checked} views out")
+    await finished(env, "header_gap")
+
+
+@cocotb.test()
+async def stream_header_gap_swap(dut):
+    """As the header gap, with a SWAP pending during the gap and the next view right behind the
+    trailer, so that the gap view's pixel reads the old set in the cycle the swap is taken; then
+    table writes from every offset after the pixel, each refused or taken as the model says."""
+    env = await gap_ready(dut, "gap_swap", 0xB00)
+    await env.upload(physical_tables(env, named("gap_swap_shadow"), table_id=0xB01))
+    for offset in range(HEADER_GAP_SWAP_OFFSETS):
+        data, user, last = split_view(env, f"gap_swap_{offset}", 1)
+        env.send(data[:1], user[:1], last[:1])
+        await ClockCycles(dut.clk, HEADER_GAP_SWAP)
+        assert not await env.swap(), "SWAP refused with a valid, idle shadow"
+        await env.write(pm.REG_TABLE_SEL, pm.TABLE_PIXEL)
+        send_cycle = env.cycle
+        env.send(data[1:], user[1:], last[1:])
+        env.send_view(sweep_counts(named(f"gap_swap_next_{offset}"), geometry(env)))
+        refused = 0
+        for number in range(HEADER_GAP_WRITES):
+            refused += bool(await env.write(pm.REG_TABLE_DATA, 0x1000 | number, start_cycle=send_cycle + offset + number))
+        env.log.info(f"stream: header gap swap: offset {offset}: {refused} of {HEADER_GAP_WRITES} table writes refused")
+        await env.wait_idle()
+        await env.upload(physical_tables(env, named(f"gap_swap_shadow_{offset}"), table_id=0xB10 + offset))
+    await finished(env, "header_gap_swap")
+
+
 @cocotb.test()
 async def stream_mixed(dut):
     """Random sizes, trailers, orphans, geometry, RATE_SCALE, ENABLE and swaps while views stream."""
@@ -925,6 +992,14 @@ def test_pcd_stream_back_to_back():
 
 def test_pcd_stream_idle_after_view():
     run_test(PCD_SMALL, MODULE, "stream_idle_after_view", seed=named("pcd_idle_after_view"))
+
+
+def test_pcd_stream_header_gap():
+    run_test(PCD_SMALL, MODULE, "stream_header_gap", seed=named("pcd_header_gap"))
+
+
+def test_pcd_stream_header_gap_swap():
+    run_test(PCD_SMALL, MODULE, "stream_header_gap_swap", seed=named("pcd_header_gap_swap"))
 
 
 def test_pcd_stream_mixed():
