@@ -14,7 +14,7 @@ Target               What the last run gave                                    S
 ===================  ========================================================  ==========================
 ``make lint``        Verilator ``-Wall`` and slang clean on SE, DE, the        passed
                      compressor and the photon-counting engine
-``make test``        1,040 tests passed, none failed and none marked as an     passed
+``make test``        1,042 tests passed, none failed and none marked as an     passed
                      expected failure. The listed misses (drift with
                      ``TRK_INTERVAL`` 3 and the photon-counting engine's
                      input ready after four or more views shorter than a
@@ -40,14 +40,11 @@ Target               What the last run gave                                    S
                      bounded at depths 14, 16 and 12
 ===================  ========================================================  ==========================
 
-On a clean clone, ``bash .ci/run`` took about 3,480 s (58 minutes) on 2 of the 8 cores of
-the development machine (``taskset``), while a layout and a synthesis run kept the other
-cores busy: 1,553 s of tests, 1,337 s of mutant runs and about 8 minutes of proofs. That
-run stopped at ``make coverage`` on two exclusions whose lines had moved; with them moved
-to their lines, ``make coverage mutants formal`` passed on the same clone in 1,888 s, and
-the time above adds the two parts. The whole of ``bash .ci/run`` then passed on a clean
-clone with all 8 cores in 1,344 s (22 minutes): 518 s of tests, 384 s of mutant runs and
-about 6 minutes of proofs.
+On a clean clone, ``bash .ci/run`` took 4,252 s (71 minutes) on 2 of the 8 cores of the
+development machine (``taskset``), with the other cores idle: 1,997 s of tests and 1,487 s
+of mutant runs. The whole of ``bash .ci/run`` also passed on a clean clone with all 8
+cores in 1,536 s (26 minutes): 658 s of tests, 386 s of mutant runs and about 7 minutes
+of proofs.
 
 Proofs
 ------

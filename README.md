@@ -89,10 +89,10 @@ make lint test elab coverage mutants formal
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` took about 58 minutes (3,480 s) on 2 of the 8 cores of
-the development machine (`taskset`), while a layout and a synthesis run kept the other
-cores busy: 26 minutes of tests, 22 of mutant runs and 8 of proofs. On all 8 cores it
-passed in 22 minutes (1,344 s). The sign-off page gives both runs in detail.
+On a clean clone `bash .ci/run` took about 71 minutes (4,252 s) on 2 of the 8 cores of
+the development machine (`taskset`), with the other cores idle: 33 minutes of tests and
+25 of mutant runs. On all 8 cores it passed in 26 minutes (1,536 s). The sign-off page
+gives both runs in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
