@@ -1102,13 +1102,27 @@ class PcdEnv:
 
         view None numbers the views in order; trailer is "good", "bad", None or a word.
         """
+        view, beats = self.numbered_view(counts, view, trailer, status_word, trailer_upper, header_last)
+        self.send(*beats)
+        return view
+
+    def numbered_view(
+        self,
+        counts,
+        view: int | None = None,
+        trailer="good",
+        status_word: int | None = None,
+        trailer_upper: int = 0,
+        header_last: bool = False,
+    ) -> tuple:
+        """(VIEW number, input beats) of the next view, numbered as send_view numbers it, for a
+        test that sends the beats in parts."""
         if view is None:
             view = self.next_view_number
         self.next_view_number = (view + 1) & 0xFFFFFFFF
         if status_word is None:
             status_word = int(self.rng.integers(0, 1 << 32))
-        self.send(*view_beats(view, counts, trailer, status_word, trailer_upper, header_last))
-        return view
+        return view, view_beats(view, counts, trailer, status_word, trailer_upper, header_last)
 
     def send_orphans(self, count: int, trailer: bool = False) -> None:
         """Queue pixel beats (and a trailer) that no header opens."""

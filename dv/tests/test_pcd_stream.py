@@ -20,7 +20,6 @@ from tb.pcd_env import (
     PcdEnv,
     ReadyPattern,
     envelope_excess,
-    view_beats,
 )
 from tb.runner import SimConfig, run_test
 from tests.cases import pcd_data
@@ -518,10 +517,8 @@ async def stream_idle_after_view(dut):
 
 def split_view(env: PcdEnv, name: str, pixels: int):
     """Beats of the next view, to be sent in parts."""
-    view = env.next_view_number
-    env.next_view_number += 1
-    counts = pcd_data.random_counts(named(name), pixels)
-    return view_beats(view, counts, "good", int(env.rng.integers(0, 1 << 32)))
+    _, beats = env.numbered_view(pcd_data.random_counts(named(name), pixels))
+    return beats
 
 
 async def gap_ready(dut, name: str, table_id: int) -> PcdEnv:
