@@ -10,6 +10,7 @@ rtl/vhc_pcd_pileup.sv
 rtl/vhc_pcd_repair.sv
 rtl/vhc_pcd_stencil_pkg.sv
 rtl/vhc_pcd_stencil_window.sv
+rtl/vhc_pcd_stencil_frame_queue.sv
 rtl/vhc_pcd_stencil.sv
 rtl/vhc_pcd_matrix.sv
 rtl/vhc_pcd_egress.sv

@@ -5,8 +5,9 @@ module vhc_pcd_stencil
   import vhc_pcd_stencil_pkg::*;
 #(
     parameter int unsigned MAX_ROW_LEN = 512,
-    parameter int unsigned RING_DEPTH  = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
-    parameter int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS
+    parameter int unsigned RING_DEPTH = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    parameter int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS,
+    parameter int unsigned FRAME_QUEUE_DEPTH = 2 ** $clog2(MAX_ROW_LEN + PCD_STENCIL_FIFO_DEPTH + 8)
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,10 +35,8 @@ module vhc_pcd_stencil
   localparam logic [RING_W-1:0] RING_LAST = RING_W'(RING_DEPTH - 1);
   localparam logic [RING_W:0] RING_SPAN = (RING_W + 1)'(RING_DEPTH);
   localparam logic [PCD_FIRST_W-1:0] FIRST_MASK = PCD_FIRST_W'(FIRST_SLOTS - 1);
-  localparam logic [PCD_FIRST_W:0] FIRST_AHEAD_LIMIT = (PCD_FIRST_W + 1)'(FIRST_SLOTS - 1);
 
-  // Hold the frames of three views shorter than a row, and the next header, during one drain
-  localparam int unsigned FRAME_QUEUE_DEPTH = 8;
+  // Frame queue
   localparam int unsigned FRAME_W = $bits(pcd_queued_frame_t);
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1;
 
@@ -101,6 +100,7 @@ module vhc_pcd_stencil
 
   // Input FIFO
   pcd_slot_word_t                                      push_word;
+  pcd_frame_t                                          push_frame;
   pcd_stencil_entry_t                                  push_entry;
   logic                                                head_valid;
   logic               [       ENTRY_W-1:0]             head_bits;
@@ -110,15 +110,12 @@ module vhc_pcd_stencil
   logic                                                head_trailer;
   logic                                                head_pixel;
   logic                                                head_column_zero;
+  logic                                                head_first_kept;
 
   // Pop decision
   logic                                                credit_ok;
   position_t                                           free_position;
   logic                                                ring_room;
-  logic               [   PCD_FIRST_W-1:0]             rows_ahead;
-  logic               [     PCD_FIRST_W:0]             head_rows_ahead;
-  logic                                                first_room;
-  logic                                                row_zero_wait;
   logic                                                trailer_direct;
   logic                                                pop_allowed;
   logic                                                head_pop;
@@ -149,8 +146,11 @@ module vhc_pcd_stencil
   logic                                                issue_row_start;
   logic                                                issue_column_last;
   logic                                                issue_pad;
+  logic                                                issue_first_kept;
   position_t                                           issue_centre_position;
   logic               [        RING_W-1:0]             issue_above_address;
+  logic                                                issue_upper_read;
+  logic               [        RING_W-1:0]             issue_upper_address;
   position_t                                           issue_right_position;
   logic               [   PCD_FIRST_W-1:0]             issue_first_slot;
   pcd_stencil_issue_t                                  issue_item;
@@ -167,7 +167,6 @@ module vhc_pcd_stencil
   logic                                                frame_valid;
   logic               [       FRAME_W-1:0]             frame_bits;
   pcd_queued_frame_t                                   frame_head;
-  pcd_frame_t                                          frame_head_frame;
   logic                                                frame_header;
   logic                                                frame_trailer;
   logic                                                frame_last;
@@ -177,7 +176,7 @@ module vhc_pcd_stencil
   // Drain state
   logic                                                drain_active;
   logic               [    PCD_GEOM_W-1:0]             drain_remaining;
-  logic               [    PCD_BODY_W-1:0]             drain_body;
+  pcd_frame_t                                          drain_frame;
 
   // Issue side state
   logic               [      COLUMN_W-1:0]             issue_column;
@@ -218,6 +217,15 @@ module vhc_pcd_stencil
 
   // Pack the entry and work out the drain of a view that ends after this pixel
   always_comb begin
+    push_frame = '{
+        kind: repair_stencil_item.view.kind,
+        set: repair_stencil_item.view.set,
+        no_cal: repair_stencil_item.view.no_cal,
+        row_len: repair_stencil_item.view.row_len,
+        num_rows: repair_stencil_item.view.num_rows,
+        status: repair_stencil_item.view.status,
+        data: repair_stencil_item.data
+    };
     push_word = '{
         flags: repair_stencil_item.flags,
         raw_count: repair_stencil_item.raw_count,
@@ -235,10 +243,7 @@ module vhc_pcd_stencil
     if (repair_stencil_item.view.kind == PCD_KIND_PIXEL) begin
       push_entry.body = PCD_BODY_W'(push_word);
     end else begin
-      push_entry.body = pcd_frame_t'{
-          view: repair_stencil_item.view,
-          data: repair_stencil_item.data
-      };
+      push_entry.body = PCD_BODY_W'(push_frame);
     end
   end
 
@@ -267,22 +272,17 @@ module vhc_pcd_stencil
   assign head_trailer = head.kind == PCD_KIND_TRAILER;
   assign head_pixel = !head_header && !head_trailer;
   assign head_column_zero = head.column == '0;
+  assign head_first_kept = head_column_zero && !head.row_zero;
 
   // Decide the pop
   // A header or trailer waits in the frame queue while issues are owed before it, so the
   // pixels of a later view's first row still pop. Such a pixel overwrites the entry one ring
   // before it. Every output not yet issued reads at or after the above neighbour of the next
-  // output, so the entry is free once it lies before that one. A first pixel also overwrites the
-  // register of the first pixel one turn of the registers before it, which is free once the
-  // issue has started the row after that one. Any other pixel issues, so it waits for
-  // everything queued before it.
+  // output, so the entry is free once it lies before that one. Any other pixel issues, so it
+  // waits for everything queued before it.
   assign credit_ok = credit_count != '0;
   assign free_position = position_back(issue_position, issue_pitch);
   assign ring_room = position_distance(pop_position, free_position) < RING_SPAN;
-  assign rows_ahead = (pop_first_slot - issue_first_last) & FIRST_MASK;
-  assign head_rows_ahead = {1'b0, rows_ahead} + (PCD_FIRST_W + 1)'(head_column_zero);
-  assign first_room = head_rows_ahead <= FIRST_AHEAD_LIMIT;
-  assign row_zero_wait = !ring_room || !first_room;
 
   always_comb begin
     if (head_header) begin
@@ -290,7 +290,7 @@ module vhc_pcd_stencil
     end else if (head_trailer) begin
       pop_allowed = trailer_direct || frame_room;
     end else if (head.row_zero) begin
-      pop_allowed = !row_zero_wait;
+      pop_allowed = ring_room;
     end else begin
       pop_allowed = !drain_active && !frame_valid && credit_ok;
     end
@@ -303,9 +303,10 @@ module vhc_pcd_stencil
   assign pop_stream = pop_pixel && !head.row_zero;
 
   // Place the popped pixel, one entry on past the last row of odd length
+  // The first pixel of a row below a view's first row takes the next register. It pops and
+  // issues only with nothing owed, so at most two registers wait to be read.
   assign write_position = head.pad ? position_next(pop_position) : pop_position;
-  assign write_first_slot = head_column_zero ? (pop_first_slot + 1'b1) & FIRST_MASK
-      : pop_first_slot;
+  assign write_first_slot = head_first_kept ? (pop_first_slot + 1'b1) & FIRST_MASK : pop_first_slot;
 
   // Decide the issue
   // The drain goes first, then the frames queued behind it in order. A trailer starts its drain
@@ -313,7 +314,6 @@ module vhc_pcd_stencil
   // nothing queued or reaches the head of the frame queue with no drain running, so a view
   // boundary costs no cycle.
   assign frame_head = pcd_queued_frame_t'(frame_bits);
-  assign frame_head_frame = pcd_frame_t'(frame_head.body);
   assign frame_header = frame_valid && !frame_head.trailer;
   assign frame_trailer = frame_valid && frame_head.trailer;
   assign frame_last = frame_count == FRAME_COUNT_W'(1);
@@ -345,14 +345,19 @@ module vhc_pcd_stencil
 
   // Build the issued item at the issue position
   // Rows of a view lie one even pitch apart, so the above and right neighbours are in different
-  // banks.
+  // banks. A row's first output needs its centre from the above neighbour's bank as well. A
+  // view's first row has no above neighbour, so its centre is read through that port, and below
+  // it the centre comes from a first pixel register.
   assign issue_row_start = issue_column == '0;
   assign issue_column_last = issue_column == issue_last_column;
   assign issue_pad = issue_row_start && !issue_row_zero && issue_odd;
+  assign issue_first_kept = issue_row_start && !issue_row_zero;
   assign issue_centre_position = issue_pad ? position_next(issue_position) : issue_position;
   assign issue_above_address = address_back(issue_centre_position.address, issue_pitch);
   assign issue_right_position = position_next(issue_centre_position);
-  assign issue_first_slot = issue_row_start ? (issue_first_last + 1'b1) & FIRST_MASK
+  assign issue_upper_read = !issue_row_zero || issue_row_start;
+  assign issue_upper_address = issue_row_zero ? issue_position.address : issue_above_address;
+  assign issue_first_slot = issue_first_kept ? (issue_first_last + 1'b1) & FIRST_MASK
       : issue_first_last;
 
   always_comb begin
@@ -374,9 +379,9 @@ module vhc_pcd_stencil
     issue_item.above_missing = issue_row_zero;
     issue_item.below_missing = !pop_stream;
     if (header_issue || frame_now_trailer) begin
-      issue_item.body = frame_head_frame;
+      issue_item.body = PCD_BODY_W'(frame_head.frame);
     end else if (drain_trailer) begin
-      issue_item.body = drain_body;
+      issue_item.body = PCD_BODY_W'(drain_frame);
     end else begin
       issue_item.body = head.body;
     end
@@ -414,7 +419,7 @@ module vhc_pcd_stencil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_first_slot <= FIRST_MASK;
-    end else if (pop_pixel && head_column_zero) begin
+    end else if (pop_pixel && head_first_kept) begin
       pop_first_slot <= write_first_slot;
     end
   end
@@ -437,13 +442,12 @@ module vhc_pcd_stencil
           drain_empty: view_drain_count == '0,
           drain_single: view_drain_count == PCD_GEOM_W'(1),
           drain_count: view_drain_count,
-          body: head.body
+          frame: pcd_frame_t'(head.body[PCD_FRAME_W-1:0])
       };
 
-  vhc_fifo #(
-      .DEPTH  (FRAME_QUEUE_DEPTH),
-      .WIDTH  (FRAME_W),
-      .USE_RAM(1'b0)
+  vhc_pcd_stencil_frame_queue #(
+      .DEPTH(FRAME_QUEUE_DEPTH),
+      .WIDTH(FRAME_W)
   ) u_frame_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -481,9 +485,9 @@ module vhc_pcd_stencil
 
   always_ff @(posedge clk) begin
     if (drain_start) begin
-      drain_body <= head.body;
+      drain_frame <= pcd_frame_t'(head.body[PCD_FRAME_W-1:0]);
     end else if (frame_load) begin
-      drain_body <= frame_head.body;
+      drain_frame <= frame_head.frame;
     end
   end
 
@@ -516,8 +520,7 @@ module vhc_pcd_stencil
 
   // Take the geometry of the view at its header
   // An odd row is padded to an even pitch.
-  assign header_pitch = RING_W'(frame_head_frame.view.row_len)
-      + RING_W'(frame_head_frame.view.row_len[0]);
+  assign header_pitch = RING_W'(frame_head.frame.row_len) + RING_W'(frame_head.frame.row_len[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -525,9 +528,9 @@ module vhc_pcd_stencil
       issue_pitch <= '0;
       issue_odd <= 1'b0;
     end else if (header_issue) begin
-      issue_last_column <= COLUMN_W'(frame_head_frame.view.row_len - 1'b1);
+      issue_last_column <= COLUMN_W'(frame_head.frame.row_len - 1'b1);
       issue_pitch <= header_pitch;
-      issue_odd <= frame_head_frame.view.row_len[0];
+      issue_odd <= frame_head.frame.row_len[0];
     end
   end
 
@@ -543,14 +546,15 @@ module vhc_pcd_stencil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_first_last <= FIRST_MASK;
-    end else if (issue_pixel && issue_row_start) begin
+    end else if (issue_pixel && issue_first_kept) begin
       issue_first_last <= issue_first_slot;
     end
   end
 
   // Register the bank ports
-  // The popped pixel is written, and the issued pixel reads its above neighbour from one bank
-  // and its right neighbour from the other, so no bank sees two reads or two writes.
+  // The popped pixel is written, and the issued pixel reads its above neighbour, or its own
+  // centre, from one bank and its right neighbour from the other, so no bank sees two reads or
+  // two writes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_read_s1   <= '0;
@@ -559,19 +563,19 @@ module vhc_pcd_stencil
     end else begin
       for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
         bank_read_s1[bank] <= issue_pixel
-            && ((!issue_item.above_missing && issue_above_address[0] == 1'(bank))
+            && ((issue_upper_read && issue_upper_address[0] == 1'(bank))
             || (!issue_item.right_missing && issue_right_position.address[0] == 1'(bank)));
         bank_write_s1[bank] <= pop_pixel && (write_position.address[0] == 1'(bank));
       end
-      first_write_s1 <= pop_pixel && head_column_zero;
+      first_write_s1 <= pop_pixel && head_first_kept;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_pixel) begin
       for (int bank = 0; bank < PCD_RING_BANKS; bank++) begin
-        bank_read_address_s1[bank] <= (issue_above_address[0] == 1'(bank))
-            ? issue_above_address[RING_W-1:1] : issue_right_position.address[RING_W-1:1];
+        bank_read_address_s1[bank] <= (issue_upper_address[0] == 1'(bank))
+            ? issue_upper_address[RING_W-1:1] : issue_right_position.address[RING_W-1:1];
       end
     end
   end

@@ -65,7 +65,7 @@ module vhc_pcd_stencil_window
   pair_sum_t                       above_below_s5;
   pcd_sum_t                        sum_s5;
 
-  // Keep the first pixel of the last eight rows
+  // Keep the first pixel of the last rows below a view's first row
   // A row's first pixel is the centre of its first output, whose above neighbour comes from
   // the same bank in the same cycle, so it is kept here rather than read.
   always_ff @(posedge clk) begin
@@ -77,24 +77,33 @@ module vhc_pcd_stencil_window
   // Classify the issued item
   assign pixel_s3  = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL);
   assign header_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_HEADER);
-  assign frame_s3  = pcd_frame_t'(issue_item_s3.body);
+  assign frame_s3  = pcd_frame_t'(issue_item_s3.body[PCD_FRAME_W-1:0]);
 
   // Latch the view of the pixels that follow a header
   always_ff @(posedge clk) begin
     if (header_s3) begin
       view_s3 <= '{
-          set: frame_s3.view.set,
-          no_cal: frame_s3.view.no_cal,
-          row_len: frame_s3.view.row_len,
-          num_rows: frame_s3.view.num_rows
+          set: frame_s3.set,
+          no_cal: frame_s3.no_cal,
+          row_len: frame_s3.row_len,
+          num_rows: frame_s3.num_rows
       };
     end
   end
 
   // Gather the centre and its neighbours
-  assign centre_s3 = issue_item_s3.left_missing ? first_words[issue_item_s3.first_slot]
-      : window_centre;
-  assign neighbour_s3[LEFT] = window_left;
+  // The first output of a view reads its centre through the above neighbour's port.
+  always_comb begin
+    if (!issue_item_s3.left_missing) begin
+      centre_s3 = window_centre;
+    end else if (issue_item_s3.above_missing) begin
+      centre_s3 = bank_word_s3[!issue_item_s3.right_bank];
+    end else begin
+      centre_s3 = first_words[issue_item_s3.first_slot];
+    end
+  end
+
+  assign neighbour_s3[LEFT]  = window_left;
   assign neighbour_s3[RIGHT] = bank_word_s3[issue_item_s3.right_bank];
   assign neighbour_s3[ABOVE] = bank_word_s3[!issue_item_s3.right_bank];
   assign neighbour_s3[BELOW] = pcd_slot_word_t'(issue_item_s3.body[WORD_W-1:0]);
@@ -138,7 +147,12 @@ module vhc_pcd_stencil_window
       item_s3.raw_count = centre_s3.raw_count;
       item_s3.cp = centre_s3.cp;
     end else begin
-      item_s3.view = frame_s3.view;
+      item_s3.view.kind = frame_s3.kind;
+      item_s3.view.set = frame_s3.set;
+      item_s3.view.no_cal = frame_s3.no_cal;
+      item_s3.view.row_len = frame_s3.row_len;
+      item_s3.view.num_rows = frame_s3.num_rows;
+      item_s3.view.status = frame_s3.status;
       item_s3.data = frame_s3.data;
     end
   end

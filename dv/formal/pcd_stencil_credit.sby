@@ -11,7 +11,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL vhc_pcd_pkg.sv vhc_pcd_stencil_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv vhc_pcd_stencil_window.sv vhc_pcd_stencil.sv pcd_stencil_credit_fv.sv --top pcd_stencil_credit_fv
+read_slang -D FORMAL vhc_pcd_pkg.sv vhc_pcd_stencil_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv vhc_pcd_stencil_window.sv vhc_pcd_stencil_frame_queue.sv vhc_pcd_stencil.sv pcd_stencil_credit_fv.sv --top pcd_stencil_credit_fv
 prep -top pcd_stencil_credit_fv
 
 [files]
@@ -20,5 +20,6 @@ prep -top pcd_stencil_credit_fv
 ../../rtl/vhc_ram_1r1w.sv
 ../../rtl/vhc_fifo.sv
 ../../rtl/vhc_pcd_stencil_window.sv
+../../rtl/vhc_pcd_stencil_frame_queue.sv
 ../../rtl/vhc_pcd_stencil.sv
 pcd_stencil_credit_fv.sv

@@ -18,15 +18,17 @@ module pcd_stencil_fv
 );
 
   // The smallest ring for the row length, so that it wraps within the proof's depth. Rows of two
-  // pixels and eight first pixel registers let first rows run far enough ahead to fill the ring.
-  // Rows of up to four include odd rows, which are padded, and two first pixel registers wrap.
+  // pixels let first rows run far enough ahead to fill the ring, and rows of up to four include
+  // odd rows, which are padded. Two first pixel registers, the fewest the rotation allows, are
+  // reused as early as it allows. In a frame queue of eight entries, frames reach the RAM behind
+  // its four head registers within the depth.
 `ifdef STENCIL_SMALL_RING
   localparam int unsigned MAX_ROW_LEN = 2;
-  localparam int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS;
 `else
   localparam int unsigned MAX_ROW_LEN = 4;
-  localparam int unsigned FIRST_SLOTS = 2;
 `endif
+  localparam int unsigned FIRST_SLOTS = 2;
+  localparam int unsigned FRAME_QUEUE_DEPTH = 8;
   localparam int unsigned RING_DEPTH = 2 * MAX_ROW_LEN + 2;
   localparam int unsigned BANK_DEPTH = RING_DEPTH / PCD_RING_BANKS;
   localparam int unsigned BANK_W = $clog2(BANK_DEPTH);
@@ -73,9 +75,10 @@ module pcd_stencil_fv
   // stream that arrives after any gap. The FIFO's room and the FIFO module's order are proved
   // separately. Credit B is cut loose as well, so issues stall in any cycle.
   vhc_pcd_stencil #(
-      .MAX_ROW_LEN(MAX_ROW_LEN),
-      .RING_DEPTH (RING_DEPTH),
-      .FIRST_SLOTS(FIRST_SLOTS)
+      .MAX_ROW_LEN      (MAX_ROW_LEN),
+      .RING_DEPTH       (RING_DEPTH),
+      .FIRST_SLOTS      (FIRST_SLOTS),
+      .FRAME_QUEUE_DEPTH(FRAME_QUEUE_DEPTH)
   ) u_stencil (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -217,6 +220,7 @@ module pcd_stencil_fv
   pcd_stencil_issue_t                 issue_s3;
   logic                               pixel_s3;
   logic                               first_s3;
+  logic                               centre_s1;
 
   assign issue_s1 = u_stencil.issue_item_s1;
   assign pixel_s1 = u_stencil.issue_valid_s1 && (issue_s1.kind == PCD_KIND_PIXEL);
@@ -238,9 +242,10 @@ module pcd_stencil_fv
     issue_tag_s3 <= issue_tag_s2;
   end
 
-  assign issue_s3 = u_stencil.issue_item_s3;
-  assign pixel_s3 = u_stencil.issue_valid_s3 && (issue_s3.kind == PCD_KIND_PIXEL);
-  assign first_s3 = pixel_s3 && issue_s3.left_missing;
+  assign issue_s3  = u_stencil.issue_item_s3;
+  assign pixel_s3  = u_stencil.issue_valid_s3 && (issue_s3.kind == PCD_KIND_PIXEL);
+  assign first_s3  = pixel_s3 && issue_s3.left_missing && !issue_s3.above_missing;
+  assign centre_s1 = pixel_s1 && issue_s1.left_missing && issue_s1.above_missing;
 
 `ifdef STENCIL_ORDER
 
@@ -269,7 +274,7 @@ module pcd_stencil_fv
 
   assign watch_start = !watching && !watched_left && watch_pick && pop;
   assign watched_out = watching && valid_s1 && (watched_ahead == '0);
-  assign frame_s1 = pcd_frame_t'(issue_s1.body);
+  assign frame_s1 = pcd_frame_t'(issue_s1.body[PCD_FRAME_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,9 +310,9 @@ module pcd_stencil_fv
         assert (issue_s1.index == watched.view.index);
         assert (issue_tag_s1 == tag_t'(watched.raw_count[$bits(tag_t)-1:0]));
       end else begin
-        assert (frame_s1.view.kind == watched.view.kind);
-        assert (frame_s1.view.row_len == watched.view.row_len);
-        assert (frame_s1.view.num_rows == watched.view.num_rows);
+        assert (frame_s1.kind == watched.view.kind);
+        assert (frame_s1.row_len == watched.view.row_len);
+        assert (frame_s1.num_rows == watched.view.num_rows);
       end
     end
   end
@@ -319,6 +324,7 @@ module pcd_stencil_fv
   // reads below show that each finds its own neighbour wherever the stencil places pixels.
   logic written;
   tag_t written_tag;
+  logic written_kept;
   logic write_bank;
   tag_t entry_tag[PCD_RING_BANKS][BANK_DEPTH];
   tag_t first_tag[PCD_FIRST_SLOTS];
@@ -333,7 +339,8 @@ module pcd_stencil_fv
 
   always_ff @(posedge clk) begin
     if (pop_pixel) begin
-      written_tag <= pop_tag;
+      written_tag  <= pop_tag;
+      written_kept <= (next_column == '0) && (next_row != '0);
     end
   end
 
@@ -349,18 +356,19 @@ module pcd_stencil_fv
     end
   end
 
-  // Every popped pixel is written once, with its first pixel register at a row start
+  // Every popped pixel is written once, and to a first pixel register at the start of a row below
+  // a view's first row
   always_comb begin
     if (rst_n) begin
       assert (!(&u_stencil.bank_write_s1));
       assert ((|u_stencil.bank_write_s1) == written);
-      assert (u_stencil.first_write_s1 == (written && (written_tag.column == '0)));
+      assert (u_stencil.first_write_s1 == (written && written_kept));
     end
   end
 
   // Ring ownership: every read finds the neighbour that the issued pixel needs
-  // The above neighbour is read from one bank and the right neighbour from the other. An entry
-  // overwritten before its last read would hold another pixel's tag.
+  // The above neighbour, or a view's first centre, is read from one bank and the right neighbour
+  // from the other. An entry overwritten before its last read would hold another pixel's tag.
   logic              right_bank_s1;
   logic              above_bank_s1;
   logic [BANK_W-1:0] above_address_s1;
@@ -387,6 +395,10 @@ module pcd_stencil_fv
 '{row: issue_tag_s1.row, column: issue_tag_s1.column + 1'b1}
         );
       end
+    end
+    if (rst_n && centre_s1) begin
+      assert (u_stencil.bank_read_s1[above_bank_s1]);
+      assert (entry_tag[above_bank_s1][above_address_s1] == issue_tag_s1);
     end
     if (rst_n && first_s3) begin
       assert (first_tag[issue_s3.first_slot] == issue_tag_s3);

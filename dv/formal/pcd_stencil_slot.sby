@@ -15,7 +15,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -D FORMAL vhc_pcd_pkg.sv vhc_pcd_stencil_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv vhc_pcd_stencil_window.sv vhc_pcd_stencil.sv pcd_stencil_fv.sv --top pcd_stencil_fv
+read_slang -D FORMAL vhc_pcd_pkg.sv vhc_pcd_stencil_pkg.sv vhc_ram_1r1w.sv vhc_fifo.sv vhc_pcd_stencil_window.sv vhc_pcd_stencil_frame_queue.sv vhc_pcd_stencil.sv pcd_stencil_fv.sv --top pcd_stencil_fv
 prep -top pcd_stencil_fv
 flatten
 cutpoint w:u_stencil.head_valid w:u_stencil.head_bits
@@ -30,5 +30,6 @@ opt_clean
 ../../rtl/vhc_ram_1r1w.sv
 ../../rtl/vhc_fifo.sv
 ../../rtl/vhc_pcd_stencil_window.sv
+../../rtl/vhc_pcd_stencil_frame_queue.sv
 ../../rtl/vhc_pcd_stencil.sv
 pcd_stencil_fv.sv

@@ -1,9 +1,10 @@
 // Bind neighbour stencil checker
 
 bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
-    .MAX_ROW_LEN(MAX_ROW_LEN),
-    .RING_DEPTH (RING_DEPTH),
-    .FIRST_SLOTS(FIRST_SLOTS)
+    .MAX_ROW_LEN      (MAX_ROW_LEN),
+    .RING_DEPTH       (RING_DEPTH),
+    .FIRST_SLOTS      (FIRST_SLOTS),
+    .FRAME_QUEUE_DEPTH(FRAME_QUEUE_DEPTH)
 ) u_vhc_pcd_stencil_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -22,6 +23,7 @@ bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
     .frame_push           (frame_push),
     .frame_room           (frame_room),
     .frame_valid          (frame_valid),
+    .frame_count          (frame_count),
     .frame_header         (frame_header),
     .issue                (issue),
     .issue_pixel          (issue_pixel),
@@ -41,4 +43,21 @@ bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
     .bank_word_s3         (bank_word_s3),
     .stencil_matrix_valid (stencil_matrix_valid),
     .stencil_matrix_item  (stencil_matrix_item)
+);
+
+// The frame queue presents every stored entry at once, so its head is never starved
+bind vhc_pcd_stencil_frame_queue vhc_fifo_chk #(
+    .DEPTH       (DEPTH),
+    .WIDTH       (WIDTH),
+    .FILL_LATENCY(0)
+) u_vhc_fifo_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .push_data (push_data),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .count     (count)
 );

@@ -1,8 +1,9 @@
 // Bind photon-counting stencil proof checker
 
 bind vhc_pcd_stencil vhc_pcd_stencil_proof_chk #(
-    .MAX_ROW_LEN(MAX_ROW_LEN),
-    .RING_DEPTH (RING_DEPTH)
+    .MAX_ROW_LEN      (MAX_ROW_LEN),
+    .RING_DEPTH       (RING_DEPTH),
+    .FRAME_QUEUE_DEPTH(FRAME_QUEUE_DEPTH)
 ) u_vhc_pcd_stencil_proof_chk (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -4,14 +4,18 @@ module vhc_pcd_stencil_chk
   import vhc_pcd_pkg::*;
   import vhc_pcd_stencil_pkg::*;
 #(
-    parameter  int unsigned MAX_ROW_LEN  = 512,
-    parameter  int unsigned RING_DEPTH   = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
-    parameter  int unsigned FIRST_SLOTS  = PCD_FIRST_SLOTS,
-    localparam int unsigned COLUMN_W     = $clog2(MAX_ROW_LEN),
-    localparam int unsigned RING_W       = $clog2(RING_DEPTH),
-    localparam int unsigned BANK_W       = RING_W - 1,
+    parameter int unsigned MAX_ROW_LEN = 512,
+    parameter int unsigned RING_DEPTH = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    parameter int unsigned FIRST_SLOTS = PCD_FIRST_SLOTS,
+    parameter int unsigned FRAME_QUEUE_DEPTH = 2 ** $clog2(
+        MAX_ROW_LEN + PCD_STENCIL_FIFO_DEPTH + 8
+    ),
+    localparam int unsigned COLUMN_W = $clog2(MAX_ROW_LEN),
+    localparam int unsigned RING_W = $clog2(RING_DEPTH),
+    localparam int unsigned BANK_W = RING_W - 1,
     localparam int unsigned FIFO_COUNT_W = $clog2(PCD_STENCIL_FIFO_DEPTH) + 1,
-    localparam int unsigned CREDIT_W     = $clog2(PCD_OUT_FIFO_DEPTH + 1)
+    localparam int unsigned CREDIT_W = $clog2(PCD_OUT_FIFO_DEPTH + 1),
+    localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_QUEUE_DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,16 +37,17 @@ module vhc_pcd_stencil_chk
     input logic [CREDIT_W-1:0] credit_count,
     input logic                egress_stencil_credit,
 
-    input logic                drain_active,
-    input logic                frame_push,
-    input logic                frame_room,
-    input logic                frame_valid,
-    input logic                frame_header,
-    input logic                issue,
-    input logic                issue_pixel,
-    input logic                header_issue,
-    input logic                pop_stream,
-    input logic [COLUMN_W-1:0] issue_column,
+    input logic                     drain_active,
+    input logic                     frame_push,
+    input logic                     frame_room,
+    input logic                     frame_valid,
+    input logic [FRAME_COUNT_W-1:0] frame_count,
+    input logic                     frame_header,
+    input logic                     issue,
+    input logic                     issue_pixel,
+    input logic                     header_issue,
+    input logic                     pop_stream,
+    input logic [     COLUMN_W-1:0] issue_column,
 
     input logic [PCD_RING_BANKS-1:0]             bank_read_s1,
     input logic [PCD_RING_BANKS-1:0][BANK_W-1:0] bank_read_address_s1,
@@ -65,8 +70,10 @@ module vhc_pcd_stencil_chk
     input pcd_stencil_item_t stencil_matrix_item
 );
 
-  // Items in flight are bounded by the input FIFO, two rows and a spare, and the pipeline
-  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 128);
+  // Items in flight are bounded by the input FIFO, the frame queue, the ring and the pipeline
+  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(
+      PCD_STENCIL_FIFO_DEPTH + FRAME_QUEUE_DEPTH + RING_DEPTH + 32
+  );
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
   localparam logic [PCD_FIRST_W-1:0] FIRST_MASK = PCD_FIRST_W'(FIRST_SLOTS - 1);
@@ -75,11 +82,18 @@ module vhc_pcd_stencil_chk
   localparam logic [WAIT_W-1:0] DRAIN_LIMIT = WAIT_W'(MAX_ROW_LEN + 1);
   localparam int unsigned DEEP_FIFO = 48;
   localparam logic [PCD_FLAGS_W-1:0] SUBSTITUTED_MASK = PCD_FLAGS_W'(1) << PCD_FLAG_SUBSTITUTED;
+  localparam logic [TOTAL_W-1:0] FIRST_ROWS_LIVE = 2;
+
+  // While credit B has never run out, the items not yet issued are at most a row of pixels that
+  // wait for the row below, the input FIFO and the item of one more cycle
+  localparam logic [TOTAL_W-1:0] OWED_LIMIT = MAX_ROW_LEN + PCD_STENCIL_FIFO_DEPTH + 1;
 
   // Pixel as the checker places it, with rows numbered across views and pixels laid out in the
-  // ring one after another, each row of a view one even pitch after the row above it
+  // ring one after another, each row of a view one even pitch after the row above it. Rows
+  // below a view's first row are also numbered on their own, for the first pixel registers.
   typedef struct packed {
     logic [TOTAL_W-1:0]    global_row;
+    logic [TOTAL_W-1:0]    kept_row;
     logic [RING_W-1:0]     address;
     logic [PCD_GEOM_W-1:0] row_len;
     logic [PCD_GEOM_W-1:0] row;
@@ -91,11 +105,15 @@ module vhc_pcd_stencil_chk
     logic                  valid;
     logic                  above;
     logic                  right;
-    logic [TOTAL_W-1:0]    global_row;
+    logic                  centre;
+    logic                  kept;
+    logic [TOTAL_W-1:0]    kept_row;
     logic [TOTAL_W-1:0]    above_pixel;
     logic [RING_W-1:0]     above_address;
     logic [TOTAL_W-1:0]    right_pixel;
     logic [RING_W-1:0]     right_address;
+    logic [TOTAL_W-1:0]    centre_pixel;
+    logic [RING_W-1:0]     centre_address;
     logic [PCD_GEOM_W-1:0] row;
     logic [COLUMN_W-1:0]   column;
   } read_expect_t;
@@ -103,10 +121,10 @@ module vhc_pcd_stencil_chk
   // Write that a popped pixel must make
   typedef struct packed {
     logic               valid;
-    logic [TOTAL_W-1:0] global_row;
+    logic [TOTAL_W-1:0] kept_row;
     logic [TOTAL_W-1:0] pixel;
     logic [RING_W-1:0]  address;
-    logic               first;
+    logic               kept;
   } write_expect_t;
 
   // Arm after the second clock edge in reset
@@ -133,6 +151,8 @@ module vhc_pcd_stencil_chk
   logic                                push_trailer;
   logic                                push_row_start;
   logic           [       TOTAL_W-1:0] push_global_row;
+  logic           [       TOTAL_W-1:0] push_kept_row;
+  logic                                push_kept;
   logic           [        RING_W-1:0] push_address;
   logic           [        RING_W-1:0] push_pixel_address;
   logic                                push_pad;
@@ -165,8 +185,6 @@ module vhc_pcd_stencil_chk
   place_t                              issue_place;
   logic           [       TOTAL_W-1:0] above_pixel;
   logic           [        RING_W-1:0] ring_ahead;
-  logic           [       TOTAL_W-1:0] last_pop_row;
-  logic           [       TOTAL_W-1:0] last_issue_row;
   // verilator lint_off UNUSEDSIGNAL
   place_t                              next_place;
   // verilator lint_on UNUSEDSIGNAL
@@ -182,6 +200,9 @@ module vhc_pcd_stencil_chk
   // verilator lint_on UNUSEDSIGNAL
   logic           [       TOTAL_W-1:0] ring_pixel            [     RING_DEPTH];
   logic           [       TOTAL_W-1:0] first_row             [PCD_FIRST_SLOTS];
+  logic           [       TOTAL_W-1:0] kept_written;
+  logic           [       TOTAL_W-1:0] kept_read;
+  logic                                credit_never_out;
   logic           [PCD_RING_BANKS-1:0] expected_reads_s1;
   logic           [PCD_RING_BANKS-1:0] expected_writes_s1;
   logic           [        WAIT_W-1:0] drain_wait;
@@ -211,6 +232,16 @@ module vhc_pcd_stencil_chk
     end
   end
 
+  assign push_kept = push_row_start && repair_stencil_item.view.row != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_kept_row <= '1;
+    end else if (push_kept) begin
+      push_kept_row <= push_kept_row + 1'b1;
+    end
+  end
+
   // Lay pixels out in the ring, skipping one entry after a row of odd length
   assign push_pad = push_row_start && repair_stencil_item.view.row != '0
       && repair_stencil_item.view.row_len[0];
@@ -233,6 +264,7 @@ module vhc_pcd_stencil_chk
 
   assign push_place = '{
           global_row: push_row_start ? push_global_row + 1'b1 : push_global_row,
+          kept_row: push_kept ? push_kept_row + 1'b1 : push_kept_row,
           address: push_pixel_address,
           row_len: repair_stencil_item.view.row_len,
           row: repair_stencil_item.view.row,
@@ -310,11 +342,6 @@ module vhc_pcd_stencil_chk
       ? pop_place.address - issue_place.address
       : pop_place.address + RING_W'(RING_DEPTH) - issue_place.address;
 
-  // Find the last popped and issued pixels
-  assign last_pop_row = place_queue[popped_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
-  assign last_issue_row = place_queue[issued_pixels[QUEUE_ADDR_W-1:0]-1'b1].global_row;
-
-
   // The right neighbour of an issued pixel, if it was received, always arrived before the item
   // that released the issue
   assign right_received = (issued_pixels + 1'b1 < pushed_pixels)
@@ -350,20 +377,24 @@ module vhc_pcd_stencil_chk
     end else begin
       write_expect_s1 <= '{
           valid: pop_pixel,
-          global_row: pop_place.global_row,
+          kept_row: pop_place.kept_row,
           pixel: popped_pixels,
           address: pop_place.address,
-          first: pop_place.column == '0
+          kept: pop_place.column == '0 && pop_place.row != '0
       };
       read_expect_s1 <= '{
           valid: issue_pixel,
           above: issue_place.row != '0,
           right: right_received,
-          global_row: issue_place.global_row,
+          centre: issue_place.row == '0 && issue_place.column == '0,
+          kept: issue_place.row != '0 && issue_place.column == '0,
+          kept_row: issue_place.kept_row,
           above_pixel: above_pixel,
           above_address: above_place.address,
           right_pixel: issued_pixels + 1'b1,
           right_address: next_place.address,
+          centre_pixel: issued_pixels,
+          centre_address: issue_place.address,
           row: issue_place.row,
           column: COLUMN_W'(issue_place.column)
       };
@@ -381,18 +412,42 @@ module vhc_pcd_stencil_chk
     if (read_expect_s1.valid && read_expect_s1.right) begin
       expected_reads_s1[read_expect_s1.right_address[0]] = 1'b1;
     end
+    if (read_expect_s1.valid && read_expect_s1.centre) begin
+      expected_reads_s1[read_expect_s1.centre_address[0]] = 1'b1;
+    end
     if (write_expect_s1.valid) begin
       expected_writes_s1[write_expect_s1.address[0]] = 1'b1;
     end
   end
 
-  // Tag every ring entry with the pixel written into it, and every first pixel with its row
+  // Tag every ring entry with the pixel written into it, and every first pixel register with
+  // its row
   always_ff @(posedge clk) begin
     if (!checks_off && write_expect_s1.valid) begin
       ring_pixel[write_expect_s1.address] <= write_expect_s1.pixel;
-      if (write_expect_s1.first) begin
-        first_row[(write_expect_s1.global_row[PCD_FIRST_W-1:0] & FIRST_MASK)] <= write_expect_s1.global_row;
+      if (write_expect_s1.kept) begin
+        first_row[(write_expect_s1.kept_row[PCD_FIRST_W-1:0] & FIRST_MASK)] <= write_expect_s1.kept_row;
       end
+    end
+  end
+
+  // Count first pixel registers written and read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_written <= '0;
+      kept_read <= '0;
+    end else begin
+      kept_written <= kept_written + TOTAL_W'(write_expect_s1.valid && write_expect_s1.kept);
+      kept_read <= kept_read + TOTAL_W'(read_expect_s3.valid && read_expect_s3.kept);
+    end
+  end
+
+  // Note whether credit B has run out since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_never_out <= 1'b1;
+    end else if (!credit_ok) begin
+      credit_never_out <= 1'b0;
     end
   end
 
@@ -412,15 +467,15 @@ module vhc_pcd_stencil_chk
 
   // Follow the window for the cover points
   assign pixel_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL);
-  assign frame_s3 = pcd_frame_t'(issue_item_s3.body);
+  assign frame_s3 = pcd_frame_t'(issue_item_s3.body[PCD_FRAME_W-1:0]);
   assign right_word_s3 = bank_word_s3[issue_item_s3.right_bank];
   assign above_word_s3 = bank_word_s3[!issue_item_s3.right_bank];
   assign below_word_s3 = pcd_slot_word_t'(issue_item_s3.body[$bits(pcd_slot_word_t)-1:0]);
 
   always_ff @(posedge clk) begin
     if (issue_valid_s3 && issue_item_s3.kind == PCD_KIND_HEADER) begin
-      view_row_len_s3  <= frame_s3.view.row_len;
-      view_num_rows_s3 <= frame_s3.view.num_rows;
+      view_row_len_s3  <= frame_s3.row_len;
+      view_num_rows_s3 <= frame_s3.num_rows;
     end
   end
 
@@ -531,11 +586,11 @@ module vhc_pcd_stencil_chk
 
   first_pixel_write :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 == (write_expect_s1.valid && write_expect_s1.first));
+      first_write_s1 == (write_expect_s1.valid && write_expect_s1.kept));
 
   first_pixel_slot :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 |-> first_slot_s1 == (write_expect_s1.global_row[PCD_FIRST_W-1:0] & FIRST_MASK));
+      first_write_s1 |-> first_slot_s1 == (write_expect_s1.kept_row[PCD_FIRST_W-1:0] & FIRST_MASK));
 
   bank_reads_as_expected :
   assert property (@(posedge clk) disable iff (checks_off) bank_read_s1 == expected_reads_s1);
@@ -567,11 +622,29 @@ module vhc_pcd_stencil_chk
       read_expect_s1.valid && read_expect_s1.right |->
       ring_pixel[read_expect_s1.right_address] == read_expect_s1.right_pixel);
 
+  // The first output of a view reads its centre from the ring
+  centre_read_address :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.centre |->
+      bank_read_address_s1[read_expect_s1.centre_address[0]]
+      == read_expect_s1.centre_address[RING_W-1:1]);
+
+  centre_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s1.valid && read_expect_s1.centre |->
+      ring_pixel[read_expect_s1.centre_address] == read_expect_s1.centre_pixel);
+
+  // The first output of any other row reads its centre from a first pixel register
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
-      read_expect_s3.valid && read_expect_s3.column == '0 |->
-      issue_item_s3.first_slot == (read_expect_s3.global_row[PCD_FIRST_W-1:0] & FIRST_MASK)
-      && first_row[issue_item_s3.first_slot] == read_expect_s3.global_row);
+      read_expect_s3.valid && read_expect_s3.kept |->
+      issue_item_s3.first_slot == (read_expect_s3.kept_row[PCD_FIRST_W-1:0] & FIRST_MASK)
+      && first_row[issue_item_s3.first_slot] == read_expect_s3.kept_row);
+
+  first_pixel_source :
+  assert property (@(posedge clk) disable iff (checks_off)
+      read_expect_s3.valid |-> issue_item_s3.left_missing == (read_expect_s3.column == '0)
+      && issue_item_s3.above_missing == (read_expect_s3.row == '0));
 
   for (genvar bank = 0; bank < PCD_RING_BANKS; bank++) begin : g_bank_collision
     no_read_write_collision :
@@ -610,7 +683,19 @@ module vhc_pcd_stencil_chk
   output_frame_unchanged :
   assert property (@(posedge clk) disable iff (checks_off)
       stencil_matrix_valid && expected_out.view.kind != PCD_KIND_PIXEL |->
-      stencil_matrix_item.view == expected_out.view && stencil_matrix_item.data == expected_out.data);
+      stencil_matrix_item.view.kind == expected_out.view.kind
+      && stencil_matrix_item.view.set == expected_out.view.set
+      && stencil_matrix_item.view.no_cal == expected_out.view.no_cal
+      && stencil_matrix_item.view.row_len == expected_out.view.row_len
+      && stencil_matrix_item.view.num_rows == expected_out.view.num_rows
+      && stencil_matrix_item.view.status == expected_out.view.status
+      && stencil_matrix_item.data == expected_out.data);
+
+  output_frame_place_zero :
+  assert property (@(posedge clk) disable iff (checks_off)
+      stencil_matrix_valid && expected_out.view.kind != PCD_KIND_PIXEL |->
+      stencil_matrix_item.view.row == '0 && stencil_matrix_item.view.column == '0
+      && stencil_matrix_item.view.index == '0);
 
   output_pixel_unchanged :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -631,10 +716,28 @@ module vhc_pcd_stencil_chk
   frame_push_with_room :
   assert property (@(posedge clk) disable iff (checks_off) frame_push |-> frame_room);
 
-  // Pops stay within seven rows of the issues, which the first pixel registers rely on
-  pop_rows_ahead_bounded :
+  // A queued frame is owed before any later pixel, so the head must show every queued frame
+  frame_head_presented :
+  assert property (@(posedge clk) disable iff (checks_off) frame_count != '0 |-> frame_valid);
+
+  // At most two first pixel registers are written and not yet read, which the rotation relies on
+  first_rows_live_bounded :
   assert property (@(posedge clk) disable iff (checks_off)
-      issued_pixels != '0 |-> last_pop_row - last_issue_row <= FIRST_SLOTS - 1);
+      kept_written - kept_read <= FIRST_ROWS_LIVE);
+
+  // While credit B has never run out, the owed items stay within a row and the input FIFO, so no
+  // header or trailer waits for the frame queue and no first-row pixel waits for the ring
+  owed_items_bounded :
+  assert property (@(posedge clk) disable iff (checks_off)
+      credit_never_out |-> pushed_total - issued_total <= OWED_LIMIT);
+
+  frame_never_waits :
+  assert property (@(posedge clk) disable iff (checks_off)
+      credit_never_out && head_valid && !head_is_pixel |-> head_pop);
+
+  first_row_never_waits :
+  assert property (@(posedge clk) disable iff (checks_off)
+      credit_never_out && head_valid && head_is_pixel && head.row_zero |-> head_pop);
 
   // Progress: a drain, a queued frame and the head move whenever credit allows
   drain_issues_with_credit :
@@ -657,13 +760,11 @@ module vhc_pcd_stencil_chk
       head_valid && head_is_pixel && head.row_zero && !drain_active && !frame_valid |-> head_pop);
 
   // A first-row pixel waits only while the ring holds more than a row and the spare ahead of the
-  // next output, or while its first pixel register holds a row not yet started
+  // next output
   first_row_waits_only_for_owner :
   assert property (@(posedge clk) disable iff (checks_off)
       head_valid && head_is_pixel && head.row_zero && !head_pop |-> issued_pixels != '0
-      && issued_pixels != popped_pixels
-      && (ring_ahead >= RING_W'(RING_DEPTH - MAX_ROW_LEN - 1)
-      || (head.column == '0 && pop_place.global_row - last_issue_row > FIRST_SLOTS - 1)));
+      && issued_pixels != popped_pixels && ring_ahead >= RING_W'(RING_DEPTH - MAX_ROW_LEN - 1));
 
   drain_bounded :
   assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);

@@ -4,11 +4,14 @@ module vhc_pcd_stencil_proof_chk
   import vhc_pcd_pkg::*;
   import vhc_pcd_stencil_pkg::*;
 #(
-    parameter  int unsigned MAX_ROW_LEN = 512,
-    parameter  int unsigned RING_DEPTH  = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
-    localparam int unsigned COLUMN_W    = $clog2(MAX_ROW_LEN),
-    localparam int unsigned BANK_DEPTH  = RING_DEPTH / PCD_RING_BANKS,
-    localparam int unsigned BANK_W      = $clog2(BANK_DEPTH)
+    parameter int unsigned MAX_ROW_LEN = 512,
+    parameter int unsigned RING_DEPTH = 2 * MAX_ROW_LEN + PCD_RING_SPARE,
+    parameter int unsigned FRAME_QUEUE_DEPTH = 2 ** $clog2(
+        MAX_ROW_LEN + PCD_STENCIL_FIFO_DEPTH + 8
+    ),
+    localparam int unsigned COLUMN_W = $clog2(MAX_ROW_LEN),
+    localparam int unsigned BANK_DEPTH = RING_DEPTH / PCD_RING_BANKS,
+    localparam int unsigned BANK_W = $clog2(BANK_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,8 +39,8 @@ module vhc_pcd_stencil_proof_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  // Items between pop and issue are bounded by two rows, the spare, the frames and the pipeline
-  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(4 * MAX_ROW_LEN + 64);
+  // Items between pop and issue are bounded by the ring, the frame queue and a drain's trailer
+  localparam int unsigned QUEUE_DEPTH = 2 ** $clog2(RING_DEPTH + FRAME_QUEUE_DEPTH + 16);
   localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned TOTAL_W = 32;
 
@@ -91,6 +94,7 @@ module vhc_pcd_stencil_proof_chk
   popped_t                     popped;
   logic                        written;
   tag_t                        written_tag;
+  logic                        written_kept;
   logic                        write_bank;
   tag_t                        entry_tag     [ PCD_RING_BANKS] [BANK_DEPTH];
   logic                        entry_known   [ PCD_RING_BANKS] [BANK_DEPTH];
@@ -104,7 +108,7 @@ module vhc_pcd_stencil_proof_chk
   assign pop_pixel = head_pop && (head.kind == PCD_KIND_PIXEL);
   assign pop_header = head_pop && (head.kind == PCD_KIND_HEADER);
   assign pop_row_start = pop_pixel && (head.column == '0);
-  assign head_frame = pcd_frame_t'(head.body);
+  assign head_frame = pcd_frame_t'(head.body[PCD_FRAME_W-1:0]);
   assign pop_tag = '{
           row: pop_row_start ? pop_row_tag + 1'b1 : pop_row_tag,
           column: COLUMN_W'(head.column)
@@ -143,8 +147,8 @@ module vhc_pcd_stencil_proof_chk
       popped.index = pop_index;
       popped.tag = pop_tag;
     end else begin
-      popped.row_len  = head_frame.view.row_len;
-      popped.num_rows = head_frame.view.num_rows;
+      popped.row_len  = head_frame.row_len;
+      popped.num_rows = head_frame.num_rows;
     end
   end
 
@@ -179,7 +183,8 @@ module vhc_pcd_stencil_proof_chk
 
   always_ff @(posedge clk) begin
     if (pop_pixel) begin
-      written_tag <= pop_tag;
+      written_tag  <= pop_tag;
+      written_kept <= head.column == '0 && !head.row_zero;
     end
   end
 
@@ -219,6 +224,7 @@ module vhc_pcd_stencil_proof_chk
   tag_t                      above_expected;
   tag_t                      right_expected;
   logic                      first_s3;
+  logic                      centre_s1;
   // Only the geometry of an issued frame is compared
   // verilator lint_off UNUSEDSIGNAL
   pcd_frame_t                frame_s1;
@@ -234,9 +240,10 @@ module vhc_pcd_stencil_proof_chk
   assign right_column_s1 = issue_tag_s1.column + 1'b1;
   assign above_expected = '{row: issue_tag_s1.row - 1'b1, column: issue_tag_s1.column};
   assign right_expected = '{row: issue_tag_s1.row, column: right_column_s1};
-  assign frame_s1 = pcd_frame_t'(issue_item_s1.body);
+  assign frame_s1 = pcd_frame_t'(issue_item_s1.body[PCD_FRAME_W-1:0]);
   assign first_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL)
-      && issue_item_s3.left_missing;
+      && issue_item_s3.left_missing && !issue_item_s3.above_missing;
+  assign centre_s1 = pixel_s1 && issue_item_s1.left_missing && issue_item_s1.above_missing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +258,8 @@ module vhc_pcd_stencil_proof_chk
     issue_tag_s3 <= issue_tag_s2;
   end
 
-  // Every popped pixel is written once, with its first pixel register at a row start
+  // Every popped pixel is written once, and to a first pixel register at the start of a row below
+  // a view's first row
   one_write_of_each_pixel :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
       bank_write_s1
@@ -259,7 +267,7 @@ module vhc_pcd_stencil_proof_chk
 
   first_write_of_first_pixel :
   assert property (@(posedge clk) disable iff (checks_off)
-      first_write_s1 == (written && written_tag.column == '0));
+      first_write_s1 == (written && written_kept));
 
   // Ring ownership: every read finds the neighbour that the issued pixel needs
   issue_edges_follow_place :
@@ -278,6 +286,12 @@ module vhc_pcd_stencil_proof_chk
       pixel_s1 && !issue_item_s1.right_missing |-> bank_read_s1[right_bank_s1]
       && entry_known[right_bank_s1][bank_read_address_s1[right_bank_s1]]
       && entry_tag[right_bank_s1][bank_read_address_s1[right_bank_s1]] == right_expected);
+
+  centre_read_owned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      centre_s1 |-> bank_read_s1[above_bank_s1]
+      && entry_known[above_bank_s1][bank_read_address_s1[above_bank_s1]]
+      && entry_tag[above_bank_s1][bank_read_address_s1[above_bank_s1]] == issue_tag_s1);
 
   first_pixel_owned :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -308,6 +322,6 @@ module vhc_pcd_stencil_proof_chk
   frame_issued_intact :
   assert property (@(posedge clk) disable iff (checks_off)
       issue_valid_s1 && issue_item_s1.kind != PCD_KIND_PIXEL |->
-      frame_s1.view.row_len == expected.row_len && frame_s1.view.num_rows == expected.num_rows);
+      frame_s1.row_len == expected.row_len && frame_s1.num_rows == expected.num_rows);
 
 endmodule

@@ -25,6 +25,7 @@ STENCIL = SimConfig(
         "vhc_ram_1r1w.sv",
         "vhc_fifo.sv",
         "vhc_pcd_stencil_window.sv",
+        "vhc_pcd_stencil_frame_queue.sv",
         "vhc_pcd_stencil.sv",
     ),
     checkers=(
