@@ -337,15 +337,6 @@ def expected_items(view, stats):
     return items
 
 
-def drain_count(view):
-    """Pixels a view's trailer still has to release: its last row, and the rest of the row above."""
-    received = len(view.pixels)
-    if not received:
-        return 0
-    last_row, last_column = divmod(received - 1, view.row_len)
-    return last_column + 1 if last_row == 0 else view.row_len
-
-
 # Bench
 
 
@@ -699,7 +690,6 @@ async def stencil_full_rate(dut):
     generator = rng("full_rate")
     row_len = MAX_ROW_LEN
     views = []
-    previous_drain = 0
     while len(views) < 60:
         num_rows = int(generator.choice([1, 2, 3, 5, MAX_PIXELS // row_len]))
         full = row_len * num_rows
@@ -712,13 +702,7 @@ async def stencil_full_rate(dut):
             count = min(full, end_row * row_len + end_column + 1)
         else:
             count = int(generator.integers(0, 3))
-        # A view's trailer waits for the drain before it, so a view smaller than that drain
-        # gets the idle cycles before its header that the input envelope of the specification
-        # leaves, and no more
-        view = make_view(generator, row_len, num_rows, count)
-        view.gaps[0] = max(0, previous_drain - count)
-        views.append(view)
-        previous_drain = drain_count(view)
+        views.append(make_view(generator, row_len, num_rows, count))
     stats, _ = await run_views(dut, "full_rate", [Segment(views)], CreditPolicy([]), full_rate=True)
     assert stats.short_views and stats.empty_views, "no short or empty view at the full rate"
 
@@ -852,6 +836,57 @@ async def stencil_many_live_rows(dut):
     assert run.credit_exhausted_cycles, "credit B never ran out"
 
 
+@cocotb.test()
+async def stencil_ring_and_queue_full(dut):
+    """Views of one row and empty views while credit B paces every issue, so that first rows
+    fill the ring and frames fill the frame queue, and pops wait for room in each."""
+    generator = rng("ring_and_queue_full")
+    views = [make_view(generator, MAX_ROW_LEN, MAX_PIXELS // MAX_ROW_LEN) for _ in range(3)]
+    for round_index in range(4):
+        for _ in range(24):
+            row_len = int(generator.integers(2, MAX_ROW_LEN + 1))
+            views.append(make_view(generator, row_len, 1 + round_index % 2, row_len))
+        views += [make_view(generator, MAX_ROW_LEN, 2, 0) for _ in range(80)]
+        views.append(make_view(generator, MAX_ROW_LEN, 3, 2 * MAX_ROW_LEN + 1))
+    stats, run = await run_views(dut, "ring_and_queue_full", [Segment(views)], FillThenTrickle(0.2))
+    assert stats.empty_views >= 320, f"only {stats.empty_views} empty views"
+    assert run.credit_exhausted_cycles, "credit B never ran out"
+
+
+@cocotb.test()
+async def stencil_mixed_full_rate(dut):
+    """Random geometry, short and empty views, back to back at one item a cycle with every output
+    credit returned at once: a first row that pops behind a long drain or a change of row length
+    never waits for the ring, and a frame never waits for the queue."""
+    generator = rng("mixed_full_rate")
+    views = []
+    for _ in range(40):
+        views.append(make_view(generator, MAX_ROW_LEN, 4, 3 * MAX_ROW_LEN + int(generator.integers(1, MAX_ROW_LEN))))
+        views += random_views(generator, 8, [0.0])
+    stats, _ = await run_views(dut, "mixed_full_rate", [Segment(views)], CreditPolicy([]))
+    assert stats.short_views and stats.empty_views, "no short or empty view"
+
+
+@cocotb.test()
+async def stencil_tiny_views_full_rate(dut):
+    """Views whose last row is short, each followed by views shorter than a row (empty ones
+    included) and a full view, back to back at one item a cycle with no gap: the frames and
+    first rows that pop during each drain never hold the input, so no pop waits and the input
+    FIFO never fills."""
+    generator = rng("tiny_views_full_rate")
+    row_len = MAX_ROW_LEN
+    views = [make_view(generator, row_len, 4)]
+    for group in range(24):
+        last_row = int(generator.integers(1, row_len + 1))
+        views.append(make_view(generator, row_len, 4, 3 * row_len + last_row))
+        tiny_views = int(generator.integers(1, 2 * row_len))
+        for _ in range(tiny_views):
+            views.append(make_view(generator, row_len, 4, int(generator.choice([0, 0, 1, 1, 2, row_len - 1]))))
+        views.append(make_view(generator, row_len, 2 + group % 3))
+    stats, _ = await run_views(dut, "tiny_views_full_rate", [Segment(views)], CreditPolicy([]), full_rate=True)
+    assert stats.empty_views >= 24, f"only {stats.empty_views} empty views"
+
+
 # pytest entry points
 
 
@@ -893,3 +928,15 @@ def test_pcd_stencil_short_then_empty():
 
 def test_pcd_stencil_many_live_rows():
     run_test(STENCIL, MODULE, "stencil_many_live_rows", seed="stencil_many_live_rows")
+
+
+def test_pcd_stencil_ring_and_queue_full():
+    run_test(STENCIL, MODULE, "stencil_ring_and_queue_full", seed="stencil_ring_and_queue_full")
+
+
+def test_pcd_stencil_mixed_full_rate():
+    run_test(STENCIL, MODULE, "stencil_mixed_full_rate", seed="stencil_mixed_full_rate")
+
+
+def test_pcd_stencil_tiny_views_full_rate():
+    run_test(STENCIL, MODULE, "stencil_tiny_views_full_rate", seed="stencil_tiny_views_full_rate")
