@@ -539,7 +539,7 @@ async def swap_while_shadow_busy(dut):
 
     # Fill the output buffer and the input with one-row views of the old set
     bench.hold_output = True
-    count = 40
+    count = 60
     old_views_start = len(bench.out)
     for number in range(count):
         bench.send(view_beats(0x200 + number, limited_counts(f"{bench.seed}/old{number}", bench.max_row_len, COUNT_HIGH, invalid=1)))
