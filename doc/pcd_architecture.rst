@@ -84,7 +84,7 @@ Stencil
 -------
 
 Popped pixels are stored one after another, across views, in a ring of
-2 x ``MAX_ROW_LEN`` + 64 entries of 148 bits (C', the raw C0 and the flags). Within a
+2 x ``MAX_ROW_LEN`` + 128 entries of 148 bits (C', the raw C0 and the flags). Within a
 view each row starts one pitch after the row above it, where the pitch is ``ROW_LEN``
 rounded up to an even number, so a row of odd length leaves one entry unused. Popping
 pixel (r, c) with r >= 1 writes it to the ring and issues output (r - 1, c) in the same
@@ -92,42 +92,63 @@ cycle, reading the pixel above it one pitch back and its right neighbour from th
 entry. The popped pixel is the one below. Because the pitch is even, the two reads fall
 in entries of different parity, and the ring is kept as two 1R1W RAMs by address parity,
 so no RAM is read twice in a cycle. The centre row's left and centre values travel in a
-shift register. The first pixel of each row is needed in the same cycle as its above
-neighbour, from the same RAM, so it is also held in one of eight registers, chosen by the
-row's number across views modulo 8.
+shift register.
+
+The first output of a row needs its centre, the row's first pixel, from the same RAM as
+its above neighbour. Output (0, 0) of a view has no above neighbour, so its centre is read
+through that RAM's port instead. The first pixel of every later row is also written to one
+of four registers, taken in turn by those rows only, and the first output reads its
+centre there.
 
 A trailer starts the drain of the outputs its view still owes: the rest of the row above
 after a short last row, then the received pixels of the last row. The FIFO entry of each
 item records, from the pushes before it, how many outputs the view would owe if it ended
 there, so the drain starts in the cycle the trailer pops. Headers and trailers that pop
-while a drain runs wait in an eight-entry queue and are issued in order after it, so a
-view of zero or one pixel does not block the FIFO. A queued trailer carries its drain and
-starts it in the cycle it reaches the head of the queue once the drain ahead of it has
-ended. Whether the trailer was queued or not, the drain's first output, or the trailer
-itself when nothing is owed, is issued in the cycle the drain starts, so a view boundary
-costs no issue cycle. The queue entry also flags a drain of zero or one output, which
-keeps the compares off the issue decision. Pixels of the next views' first rows may pop
-during the drain, because they issue nothing, and are written to the ring behind the
-entries that the drain still reads. Such a pixel waits only while the ownership rules
-below hold it.
+while issues are owed before them wait in the frame queue and are issued in order after
+them. A queued trailer carries its drain and starts it in the cycle it reaches the head of
+the queue once the drain ahead of it has ended. Whether the trailer was queued or not, the
+drain's first output, or the trailer itself when nothing is owed, is issued in the cycle
+the drain starts, so a view boundary costs no issue cycle. The queue entry also flags a
+drain of zero or one output, which keeps the compares off the issue decision. A frame is
+queued without its row, column and index, which no later unit reads, so headers and
+trailers leave the stencil with those fields zero.
 
-Ring entries are freed in order. Outputs are issued in order, and each reads nothing
-before the entry one pitch before its own, so every entry before the above neighbour of
-the next output to issue is free. A first-row pixel is written only to a free entry, that
-is, while fewer entries than the ring holds lie between that point and the pixel's own
-entry. A drain starts with the pop one row ahead of the issue, and the pop gains on the
-issue only in the cycles in which frames are issued, so two rows and the 64 spare entries
-cover it. A pixel below a view's first row issues output (r - 1, c) itself and needs only
-two rows of the ring. A first pixel also waits while its register still holds the first
-pixel of a row whose first output has not been issued. The checker tags every entry and
-register with the pixel written into it and asserts that every read finds the neighbour
-it needs, and that no RAM sees two reads or two writes in one cycle.
+The frame queue holds ``FRAME_QUEUE_DEPTH`` entries, by default the smallest power of two
+of at least ``MAX_ROW_LEN`` + 72 (1,024 at ``MAX_ROW_LEN`` 512). Its entries are kept in a
+1R1W RAM behind four head registers, which a push takes directly while nothing waits in
+the RAM. A RAM read is issued in the cycle after a pop frees a head register, and its word
+arrives as the three entries ahead of it leave, so the head is valid in every cycle in
+which the queue holds an entry. The issue decision reads the head registers only.
 
-During the drain of a view's last row, the frame queue holds the headers and trailers of
-up to three views shorter than a row, empty ones included, and the next header. When four
-or more such views arrive before the drain ends, the next header waits for it, and
-``s_axis_tready`` falls if the input FIFO fills first. The README's known issues give the
-length of that run.
+Pixels of the next views' first rows pop during a drain, because they issue nothing, and
+are written to the ring behind the entries that the drain still reads. Ring entries are
+freed in order. Outputs are issued in order, and each reads nothing before the entry one
+pitch before its own, so every entry before the above neighbour of the next output to
+issue is free. A first-row pixel is written only to a free entry, that is, while fewer
+entries than the ring holds lie between that point and the pixel's own entry, and this is
+the only wait of a first-row pixel. A pixel below a view's first row issues output
+(r - 1, c) itself, so it pops only when nothing is owed before it. A first pixel register
+is therefore written only after every earlier output has been issued, and at most two of
+them hold a row whose first output has not yet read it, so four leave room.
+
+While credit B is available, the stencil issues an item in every cycle in which one is
+owed. In a cycle with nothing to issue, the items popped and not issued are only the open
+view's pixels that wait for the row below them (at most ``ROW_LEN``), and the input FIFO
+holds at most 64. Because at most one item arrives per cycle, a cycle that issues an item
+does not add to the items not yet issued, so they never exceed ``MAX_ROW_LEN`` + 65. The
+frame queue holds more frames than that, and the ring holds a pitch above the next output
+plus that many pixels and two pad entries with more than 60 entries to spare. No header or
+trailer therefore waits for the queue, and no first-row pixel waits for the ring, whatever
+the sizes of the views. Only a pixel below a view's first row waits, for the items owed
+before it. Those are issued one a cycle while its own view's first row arrives, so at
+``MAX_ROW_LEN`` it waits a few cycles at most. Under a long output stall credit B runs
+out, and the queue or the ring can fill. The pop then waits, the input FIFO fills and
+``s_axis_tready`` falls, and nothing is lost.
+
+The checker tags every ring entry and first pixel register with the pixel written into it
+and asserts that every read finds the pixel it needs, that no RAM sees two reads or two
+writes in one cycle, that at most two first pixel registers wait to be read, and the
+bound on the items not yet issued while credit B has not run out.
 
 Credits
 -------
@@ -164,11 +185,11 @@ Storage                      Size at the default parameters    Form
 ===========================  ================================  ===========================
 Pixel banks                  2 x 8,192 x 26 bits               4 fakeram7_2048x39 per set
 Curve banks                  2 x 256 x 144 bits                1 fakeram7_256x256 per set
-Stencil pixel ring           2 x 544 x 148 bits                1R1W register files
-Stencil first pixels         8 x 148 bits                      flops
-Stencil input FIFO           64 x 192 bits                     1R1W register file
-Stencil header and trailer   8 entries                         flops
-queue
+Stencil pixel ring           2 x 576 x 148 bits                1R1W register files
+Stencil first pixels         4 x 148 bits                      flops
+Stencil input FIFO           64 x 184 bits                     1R1W register file
+Stencil frame queue          1,024 x 127 bits, and             1R1W register file, and
+                             4 x 127 bits                      flops for the head
 Output FIFO                  512 x 128 bits, and 512 x 2 bits  1R1W register files, and
                                                                flops for TUSER and TLAST
 Coefficient sets, TABLE_IDs  2 x (512 + 32) bits               flops

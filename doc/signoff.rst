@@ -106,6 +106,11 @@ Proof                   Property
 ``pcd_stencil_credit``  Unbounded (k-induction). With sends under ingest's credit rule the
                         stencil's input FIFO never overflows, and nothing is issued without
                         an output credit.
+``pcd_stencil_frames``  Unbounded (k-induction). The stencil's frame queue alone, with 8
+                        entries and free pushes and pops: the head is valid in exactly the
+                        cycles in which the queue holds an entry, a stalled head stays, the
+                        count matches the transfers and refuses a push when full, and a
+                        chosen entry leaves once, in its place and intact.
 ``pcd_ingest_credit``   Unbounded (ABC PDR). With free pops, ingest never builds an item
                         without a credit, and its credits and the items out always add to 64.
 ``pcd_table``           Unbounded (ABC PDR). The table port never reads or writes any table,
@@ -114,17 +119,21 @@ Proof                   Property
                         two cycles after the previous response, and pile-up reads only for a
                         set with an item in flight or leaving ingest in that cycle.
 ``pcd_stencil_slot``    Bounded, depth 14 (ABC BMC), up to 11 items, with ``MAX_ROW_LEN`` 4,
-                        a ring of 10 entries and two first-pixel registers. Every pixel is
-                        written to its own ring entry, no entry or register is overwritten
-                        before its last read, every read finds the neighbour it needs, and
-                        no RAM is read or written twice in a cycle. The input FIFO and the
-                        output credits are cut and driven freely.
+                        a ring of 10 entries, two first-pixel registers (the fewest that the
+                        rotation allows) and a frame queue of 8 entries. Every pixel is
+                        written to its own ring entry, and to a first-pixel register exactly
+                        when it starts a row below its view's first row. No entry or register
+                        is overwritten before its last read, every read finds the neighbour
+                        or centre it needs, and no RAM is read or written twice in a cycle.
+                        The input FIFO and the output credits are cut and driven freely.
 ``pcd_stencil_ring``    Bounded, depth 16 (ABC BMC), up to 13 items. The same properties with
                         ``MAX_ROW_LEN`` 2 and a ring of 6 entries, so that the ring wraps and
                         a first row that pops during a drain meets the ring's limit.
-``pcd_stencil_order``   Bounded, depth 12 (ABC BMC), with ``MAX_ROW_LEN`` 4 and a ring of 10
-                        entries. Every popped item is issued once, in order, at its own row,
-                        column and index.
+``pcd_stencil_order``   Bounded, depth 12 (ABC BMC), with ``MAX_ROW_LEN`` 4, a ring of 10
+                        entries and a frame queue of 8 entries, through whose RAM frames pass
+                        within the depth. Every popped item is issued once, in order, each
+                        pixel at its own row, column and index and each frame with its own
+                        geometry.
 ======================  ========================================================================
 
 Implementation checks
