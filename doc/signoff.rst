@@ -109,8 +109,9 @@ Proof                   Property
 ``pcd_stencil_frames``  Unbounded (k-induction). The stencil's frame queue alone, with 8
                         entries and free pushes and pops: the head is valid in exactly the
                         cycles in which the queue holds an entry, a stalled head stays, the
-                        count matches the transfers and refuses a push when full, and a
-                        chosen entry leaves once, in its place and intact.
+                        count matches the transfers and refuses a push when full, a chosen
+                        entry leaves once, in its place and intact, and no RAM word is read
+                        and written in one cycle.
 ``pcd_ingest_credit``   Unbounded (ABC PDR). With free pops, ingest never builds an item
                         without a credit, and its credits and the items out always add to 64.
 ``pcd_table``           Unbounded (ABC PDR). The table port never reads or writes any table,

@@ -2,8 +2,8 @@
 mode prove
 # The stencil's frame queue alone with 8 entries of 4 bits, free pushes and free pops. Unbounded
 # by k-induction: the count matches the transfers and limits the pushes, the head is valid
-# exactly when the queue holds an entry, an entry held at the head stays there, and a chosen
-# entry leaves once, in its place and intact.
+# exactly when the queue holds an entry, an entry held at the head stays there, a chosen entry
+# leaves once, in its place and intact, and no RAM word is read and written in one cycle.
 depth 4
 
 [engines]

@@ -126,6 +126,14 @@ module pcd_stencil_frames_fv #(
     end
   end
 
+  // No RAM word is read and written in one cycle, which the register-file macro leaves undefined
+  always_comb begin
+    if (rst_n) begin
+      assert (!(u_queue.ram_read && u_queue.ram_write
+          && (u_queue.ram_read_index == u_queue.ram_write_index)));
+    end
+  end
+
   // Head held while stalled
   always_comb begin
     if (rst_n && pop_stalled_q) begin
