@@ -3,6 +3,7 @@ rtl/chk/vhc_ram_1r1w_chk.sv
 rtl/chk/vhc_fifo_chk.sv
 rtl/chk/vhc_bind_common.sv
 rtl/chk/vhc_pcd_stencil_chk.sv
+rtl/chk/vhc_pcd_stencil_cover.sv
 rtl/chk/vhc_pcd_bind_stencil.sv
 rtl/chk/vhc_pcd_ingest_chk.sv
 rtl/chk/vhc_pcd_egress_chk.sv

@@ -38,11 +38,26 @@ bind vhc_pcd_stencil vhc_pcd_stencil_chk #(
     .first_slot_s1        (first_slot_s1),
     .issue_valid_s1       (issue_valid_s1),
     .issue_item_s1        (issue_item_s1),
-    .issue_valid_s3       (issue_valid_s3),
     .issue_item_s3        (issue_item_s3),
-    .bank_word_s3         (bank_word_s3),
     .stencil_matrix_valid (stencil_matrix_valid),
     .stencil_matrix_item  (stencil_matrix_item)
+);
+
+bind vhc_pcd_stencil vhc_pcd_stencil_cover u_vhc_pcd_stencil_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_valid    (head_valid),
+    .head_pop      (head_pop),
+    .head          (head),
+    .fifo_count    (fifo_count),
+    .credit_count  (credit_count),
+    .drain_active  (drain_active),
+    .frame_push    (frame_push),
+    .frame_valid   (frame_valid),
+    .frame_header  (frame_header),
+    .issue_valid_s3(issue_valid_s3),
+    .issue_item_s3 (issue_item_s3),
+    .bank_word_s3  (bank_word_s3)
 );
 
 // The frame queue presents every stored entry at once, so its head is never starved

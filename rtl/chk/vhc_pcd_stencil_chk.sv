@@ -56,15 +56,11 @@ module vhc_pcd_stencil_chk
     input logic                                  first_write_s1,
     input logic [   PCD_FIRST_W-1:0]             first_slot_s1,
 
-    input logic                                    issue_valid_s1,
+    input logic               issue_valid_s1,
     // verilator lint_off UNUSEDSIGNAL
-    input pcd_stencil_issue_t                      issue_item_s1,
+    input pcd_stencil_issue_t issue_item_s1,
+    input pcd_stencil_issue_t issue_item_s3,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                    issue_valid_s3,
-    // verilator lint_off UNUSEDSIGNAL
-    input pcd_stencil_issue_t                      issue_item_s3,
-    // verilator lint_on UNUSEDSIGNAL
-    input pcd_slot_word_t     [PCD_RING_BANKS-1:0] bank_word_s3,
 
     input logic              stencil_matrix_valid,
     input pcd_stencil_item_t stencil_matrix_item
@@ -80,7 +76,6 @@ module vhc_pcd_stencil_chk
   localparam int unsigned WAIT_W = 16;
   localparam logic [CREDIT_W-1:0] CREDITS_FULL = CREDIT_W'(PCD_OUT_FIFO_DEPTH);
   localparam logic [WAIT_W-1:0] DRAIN_LIMIT = WAIT_W'(MAX_ROW_LEN + 1);
-  localparam int unsigned DEEP_FIFO = 48;
   localparam logic [PCD_FLAGS_W-1:0] SUBSTITUTED_MASK = PCD_FLAGS_W'(1) << PCD_FLAG_SUBSTITUTED;
   localparam logic [TOTAL_W-1:0] FIRST_ROWS_LIVE = 2;
 
@@ -146,77 +141,66 @@ module vhc_pcd_stencil_chk
 
   assign checks_off = !rst_n || !reset_seen;
 
-  logic                                push_pixel;
-  logic                                push_header;
-  logic                                push_trailer;
-  logic                                push_row_start;
-  logic           [       TOTAL_W-1:0] push_global_row;
-  logic           [       TOTAL_W-1:0] push_kept_row;
-  logic                                push_kept;
-  logic           [        RING_W-1:0] push_address;
-  logic           [        RING_W-1:0] push_pixel_address;
-  logic                                push_pad;
-  place_t                              push_place;
+  logic                               push_pixel;
+  logic                               push_header;
+  logic                               push_trailer;
+  logic                               push_row_start;
+  logic          [       TOTAL_W-1:0] push_global_row;
+  logic          [       TOTAL_W-1:0] push_kept_row;
+  logic                               push_kept;
+  logic          [        RING_W-1:0] push_address;
+  logic          [        RING_W-1:0] push_pixel_address;
+  logic                               push_pad;
+  place_t                             push_place;
   // Only some fields of these are read
   // verilator lint_off UNUSEDSIGNAL
-  pcd_context_t                        push_view;
+  pcd_context_t                       push_view;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                push_view_open;
-  logic           [    PCD_GEOM_W-1:0] push_next_index;
-  logic           [    PCD_GEOM_W-1:0] push_next_row;
-  logic           [    PCD_GEOM_W-1:0] push_next_column;
-  logic           [       TOTAL_W-1:0] pushed_total;
-  logic           [       TOTAL_W-1:0] pushed_pixels;
-  logic           [       TOTAL_W-1:0] popped_total;
-  logic           [       TOTAL_W-1:0] popped_pixels;
-  logic           [       TOTAL_W-1:0] issued_pixels;
-  logic           [       TOTAL_W-1:0] issued_total;
-  logic           [       TOTAL_W-1:0] returned_total;
-  logic           [       TOTAL_W-1:0] credited_total;
-  logic           [       TOTAL_W-1:0] out_total;
-  pcd_cp_item_t                        item_queue            [    QUEUE_DEPTH];
-  place_t                              place_queue           [    QUEUE_DEPTH];
-  pcd_cp_item_t                        expected_out;
+  logic                               push_view_open;
+  logic          [    PCD_GEOM_W-1:0] push_next_index;
+  logic          [    PCD_GEOM_W-1:0] push_next_row;
+  logic          [    PCD_GEOM_W-1:0] push_next_column;
+  logic          [       TOTAL_W-1:0] pushed_total;
+  logic          [       TOTAL_W-1:0] pushed_pixels;
+  logic          [       TOTAL_W-1:0] popped_total;
+  logic          [       TOTAL_W-1:0] popped_pixels;
+  logic          [       TOTAL_W-1:0] issued_pixels;
+  logic          [       TOTAL_W-1:0] issued_total;
+  logic          [       TOTAL_W-1:0] returned_total;
+  logic          [       TOTAL_W-1:0] credited_total;
+  logic          [       TOTAL_W-1:0] out_total;
+  pcd_cp_item_t                       item_queue         [    QUEUE_DEPTH];
+  place_t                             place_queue        [    QUEUE_DEPTH];
+  pcd_cp_item_t                       expected_out;
   // Only some fields of these are read
   // verilator lint_off UNUSEDSIGNAL
-  place_t                              pop_place;
-  place_t                              above_place;
+  place_t                             pop_place;
+  place_t                             above_place;
   // verilator lint_on UNUSEDSIGNAL
-  place_t                              issue_place;
-  logic           [       TOTAL_W-1:0] above_pixel;
-  logic           [        RING_W-1:0] ring_ahead;
+  place_t                             issue_place;
+  logic          [       TOTAL_W-1:0] above_pixel;
+  logic          [        RING_W-1:0] ring_ahead;
   // verilator lint_off UNUSEDSIGNAL
-  place_t                              next_place;
+  place_t                             next_place;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [  QUEUE_ADDR_W-1:0] next_place_index;
-  logic                                right_received;
-  logic                                head_is_pixel;
-  logic                                pop_pixel;
-  write_expect_t                       write_expect_s1;
-  read_expect_t                        read_expect_s1;
-  read_expect_t                        read_expect_s2;
+  logic          [  QUEUE_ADDR_W-1:0] next_place_index;
+  logic                               right_received;
+  logic                               head_is_pixel;
+  logic                               pop_pixel;
+  write_expect_t                      write_expect_s1;
+  read_expect_t                       read_expect_s1;
+  read_expect_t                       read_expect_s2;
   // verilator lint_off UNUSEDSIGNAL
-  read_expect_t                        read_expect_s3;
+  read_expect_t                       read_expect_s3;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [       TOTAL_W-1:0] ring_pixel            [     RING_DEPTH];
-  logic           [       TOTAL_W-1:0] first_row             [PCD_FIRST_SLOTS];
-  logic           [       TOTAL_W-1:0] kept_written;
-  logic           [       TOTAL_W-1:0] kept_read;
-  logic                                credit_never_out;
-  logic           [PCD_RING_BANKS-1:0] expected_reads_s1;
-  logic           [PCD_RING_BANKS-1:0] expected_writes_s1;
-  logic           [        WAIT_W-1:0] drain_wait;
-  logic                                pixel_s3;
-  logic           [    PCD_GEOM_W-1:0] view_row_len_s3;
-  logic           [    PCD_GEOM_W-1:0] view_num_rows_s3;
-  logic                                centre_unrecovered_s3;
-  logic                                left_unrecovered_s3;
-  // verilator lint_off UNUSEDSIGNAL
-  pcd_frame_t                          frame_s3;
-  pcd_slot_word_t                      right_word_s3;
-  pcd_slot_word_t                      above_word_s3;
-  pcd_slot_word_t                      below_word_s3;
-  // verilator lint_on UNUSEDSIGNAL
+  logic          [       TOTAL_W-1:0] ring_pixel         [     RING_DEPTH];
+  logic          [       TOTAL_W-1:0] first_row          [PCD_FIRST_SLOTS];
+  logic          [       TOTAL_W-1:0] kept_written;
+  logic          [       TOTAL_W-1:0] kept_read;
+  logic                               credit_never_out;
+  logic          [PCD_RING_BANKS-1:0] expected_reads_s1;
+  logic          [PCD_RING_BANKS-1:0] expected_writes_s1;
+  logic          [        WAIT_W-1:0] drain_wait;
 
   // Follow the input
   assign push_pixel = repair_stencil_valid && (repair_stencil_item.view.kind == PCD_KIND_PIXEL);
@@ -464,30 +448,6 @@ module vhc_pcd_stencil_chk
 
   // Expected output in input order
   assign expected_out = item_queue[out_total[QUEUE_ADDR_W-1:0]];
-
-  // Follow the window for the cover points
-  assign pixel_s3 = issue_valid_s3 && (issue_item_s3.kind == PCD_KIND_PIXEL);
-  assign frame_s3 = pcd_frame_t'(issue_item_s3.body[PCD_FRAME_W-1:0]);
-  assign right_word_s3 = bank_word_s3[issue_item_s3.right_bank];
-  assign above_word_s3 = bank_word_s3[!issue_item_s3.right_bank];
-  assign below_word_s3 = pcd_slot_word_t'(issue_item_s3.body[$bits(pcd_slot_word_t)-1:0]);
-
-  always_ff @(posedge clk) begin
-    if (issue_valid_s3 && issue_item_s3.kind == PCD_KIND_HEADER) begin
-      view_row_len_s3  <= frame_s3.row_len;
-      view_num_rows_s3 <= frame_s3.num_rows;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      centre_unrecovered_s3 <= 1'b0;
-      left_unrecovered_s3   <= 1'b0;
-    end else if (pixel_s3) begin
-      centre_unrecovered_s3 <= right_word_s3.flags[PCD_FLAG_UNRECOVERED];
-      left_unrecovered_s3   <= centre_unrecovered_s3;
-    end
-  end
 
   // Control known out of reset
   input_valid_known :
@@ -768,71 +728,5 @@ module vhc_pcd_stencil_chk
 
   drain_bounded :
   assert property (@(posedge clk) disable iff (checks_off) drain_wait <= DRAIN_LIMIT);
-
-  // Cover the drain meeting the next view, and credit running out
-  drain_overlaps_next_view :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pop_pixel && head.row_zero && drain_active);
-
-  first_row_waits_for_drain :
-  cover property (@(posedge clk) disable iff (checks_off)
-      head_valid && head_is_pixel && head.row_zero && !head_pop);
-
-  header_waits_for_drain :
-  cover property (@(posedge clk) disable iff (checks_off) frame_header && drain_active);
-
-  trailer_waits_for_drain :
-  cover property (@(posedge clk) disable iff (checks_off)
-      head_pop && head.kind == PCD_KIND_TRAILER && frame_push && drain_active);
-
-  first_row_passes_queued_frame :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pop_pixel && head.row_zero && frame_valid);
-
-  credit_exhausted :
-  cover property (@(posedge clk) disable iff (checks_off)
-      credit_count == '0 && (drain_active || frame_valid || head_valid));
-
-  fifo_deep :
-  cover property (@(posedge clk) disable iff (checks_off) fifo_count >= FIFO_COUNT_W'(DEEP_FIFO));
-
-  // Cover every substitution case
-  substitute_left_edge :
-  cover property (@(posedge clk) disable iff (checks_off) pixel_s3 && issue_item_s3.column == '0);
-
-  substitute_right_edge :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && issue_item_s3.column == view_row_len_s3 - 1'b1);
-
-  substitute_top_edge :
-  cover property (@(posedge clk) disable iff (checks_off) pixel_s3 && issue_item_s3.row == '0);
-
-  substitute_bottom_edge :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && issue_item_s3.row == view_num_rows_s3 - 1'b1);
-
-  substitute_short_below :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && issue_item_s3.below_missing && issue_item_s3.row + 1'b1 < view_num_rows_s3);
-
-  substitute_short_right :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && issue_item_s3.right_missing && issue_item_s3.column + 1'b1 < view_row_len_s3);
-
-  substitute_unrecovered_left :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && issue_item_s3.column > PCD_GEOM_W'(1) && left_unrecovered_s3);
-
-  substitute_unrecovered_right :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && !issue_item_s3.right_missing && right_word_s3.flags[PCD_FLAG_UNRECOVERED]);
-
-  substitute_unrecovered_above :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && !issue_item_s3.above_missing && above_word_s3.flags[PCD_FLAG_UNRECOVERED]);
-
-  substitute_unrecovered_below :
-  cover property (@(posedge clk) disable iff (checks_off)
-      pixel_s3 && !issue_item_s3.below_missing && below_word_s3.flags[PCD_FLAG_UNRECOVERED]);
 
 endmodule

@@ -34,6 +34,7 @@ STENCIL = SimConfig(
         "vhc_fifo_chk.sv",
         "vhc_bind_common.sv",
         "vhc_pcd_stencil_chk.sv",
+        "vhc_pcd_stencil_cover.sv",
         "vhc_pcd_bind_stencil.sv",
     ),
     parameters={"MAX_ROW_LEN": MAX_ROW_LEN},
