@@ -101,7 +101,9 @@ class LinkModel:
     as early as the envelope allows) and ``worst`` (full-rate runs of ``run`` beats, each
     started as soon as the envelope allows the whole run, the worst case of the
     specification's envelope). The envelope holds for the accepted beats as long as
-    s_axis_tready stays high; a stalled beat moves the later ones back.
+    s_axis_tready stays high; a stalled beat moves the later ones back. Between two
+    schedules, pause_until_full() holds the next beat back until the whole allowance of 256
+    beats has returned, so a test can start a full-rate stretch in the middle of a view.
     """
 
     def __init__(self, mode: str = "full", seed: str = "link", rate: float = 0.8, run: int = RUN_MAX):
@@ -115,6 +117,16 @@ class LinkModel:
         self.delivered = 0
         self.level = None
         self.run_left = 0
+
+    def pause_until_full(self) -> None:
+        """Release no further beat before the first cycle at which the allowance is full again."""
+        assert self.mode != "full", "the full mode keeps no envelope"
+        if self.level is None:
+            return
+
+        # The allowance is full once 5 A - 4 s is back down to its lowest earlier value
+        full = -(-(5 * self.delivered - self.level) // 4)
+        self.next_cycle = max(self.next_cycle, full)
 
     def schedule(self, count: int, start: int) -> np.ndarray:
         """Cycles from which each of the next count beats may be offered."""
@@ -249,6 +261,8 @@ class PcdSource:
         self.ready_low_run = 0
         self.ready_low_longest = 0
         self.ready_low_longest_start = None
+        self.ready_low_runs = []
+        self.ready_low_cycle = None
         self.closing_cycles = set()
         self.closing_ready = []
         self.view_open = False
@@ -284,6 +298,15 @@ class PcdSource:
         self.ready_low_run = 0
         self.ready_low_longest = 0
         self.ready_low_longest_start = None
+        self.ready_low_runs = []
+
+    def ready_runs(self) -> list[tuple[int, int]]:
+        """(first cycle, length) of every run of s_axis_tready low since watch_ready(), an
+        unfinished one included."""
+        runs = list(self.ready_low_runs)
+        if self.ready_low_run:
+            runs.append((self.ready_low_cycle - self.ready_low_run + 1, self.ready_low_run))
+        return runs
 
     @property
     def pending(self) -> int:
@@ -320,9 +343,12 @@ class PcdSource:
                     self.shift += 1
             if self.monitor and not closing:
                 if ready:
+                    if self.ready_low_run:
+                        self.ready_low_runs.append((self.ready_low_cycle - self.ready_low_run + 1, self.ready_low_run))
                     self.ready_low_run = 0
                 else:
                     self.ready_low += 1
+                    self.ready_low_cycle = cycle - 1
                     if len(self.ready_low_cycles) < 1000:
                         self.ready_low_cycles.append(cycle - 1)
                     self.ready_low_run += 1
