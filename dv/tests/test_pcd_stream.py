@@ -2,6 +2,7 @@
 
 from __future__ import annotations
 
+import bisect
 import json
 import os
 from pathlib import Path
@@ -51,16 +52,13 @@ HEADER_GAP_WRITES = 6
 # The specification's longest run of s_axis_tready low under the throughput target: none
 READY_LOW_LIMIT = 0
 
+# Runs of s_axis_tready low listed in the figures: the first few of at least this length
+REPORTED_RUN = 8
+REPORTED_RUNS = 12
+
 # Longest run of s_axis_tready low allowed at MAX_ROW_LEN after a short last row that up to
 # three views shorter than a row follow: the specification's figure
 SHORT_ROW_TINY_VIEWS_READY_LOW = 0
-
-# Longest run of s_axis_tready low allowed at MAX_ROW_LEN 512 after a view whose last row is
-# short, four or more views shorter than a row and a full view, with the output always ready
-# or low in 10% of cycles. Known issue: the stencil's header and trailer queue fills, so the
-# full view's header waits for the ROW_LEN outputs of the short row's drain while the input
-# FIFO fills behind it. The specification's figure is 0.
-SHORT_ROW_MANY_TINY_READY_LOW = 466
 
 # Views of the short-last-row pattern at MAX_ROW_LEN 512: full rows before the short one
 SHORT_ROW_LEN = 512
@@ -72,14 +70,48 @@ SHORT_ROW_RANDOM_GROUPS = 8
 
 # Four or more views shorter than a row after a short last row: pixels in the last row,
 # the tiny views' sizes and whether m_axis_tready is low in 10% of cycles. The link sends
-# full-rate runs, so the trailer and the views after it arrive one a cycle, which gives the
-# longest run.
+# full-rate runs, so the trailer and the views after it arrive one a cycle while the short
+# row drains.
 SHORT_ROW_MANY_TINY_CASES = {
     "four_one_pixel": (1, (1,) * 4, False),
     "four_empty": (1, (0,) * 4, False),
     "eight_tiny": (1, (1, 0) * 4, False),
     "four_one_pixel_stalls": (1, (1,) * 4, True),
 }
+
+# Rows of a group's first view that the link sends before it waits for its whole allowance,
+# so that the last row, its drain and the views behind it arrive at the full rate
+PAUSE_ROWS = 3
+
+# Views behind a drain, with the link paused before the first view's last row: the first
+# view's size, the size of the four views after it and after the one-row view, and whether
+# m_axis_tready is low in 10% of cycles
+BACKLOG_ROW_VIEW = SHORT_ROW_LEN
+BACKLOG_TINY_VIEWS = 4
+DRAIN_BACKLOG_CASES = {
+    "empty": (SHORT_ROW_FULL_VIEW, 0, False),
+    "empty_stalls": (SHORT_ROW_FULL_VIEW, 0, True),
+    "short_last_row": (SHORT_ROW_FULL_ROWS * SHORT_ROW_LEN + 1, 0, False),
+    "one_pixel": (SHORT_ROW_FULL_VIEW, 1, False),
+}
+
+# A run of views shorter than a row during one drain, with the link paused before the first
+# view's last row: the first view's size and the sizes of the views before the full view
+ONE_DRAIN_CASES = {
+    "empty_4": (SHORT_ROW_FULL_VIEW, (0,) * 4),
+    "empty_20": (SHORT_ROW_FULL_VIEW, (0,) * 20),
+    "empty_100": (SHORT_ROW_FULL_VIEW, (0,) * 100),
+    "empty_230": (SHORT_ROW_FULL_VIEW, (0,) * 230),
+    "one_pixel_160": (SHORT_ROW_FULL_VIEW, (1,) * 160),
+    "five_pixels_60": (SHORT_ROW_FULL_VIEW, (5,) * 60),
+    "falling_sizes": (SHORT_ROW_FULL_ROWS * SHORT_ROW_LEN + 1, (30, 20, 10, 0, 0, 0, 0)),
+}
+
+# Random groups with m_axis_tready low in 10% of cycles: a view whose last row is short,
+# then four to eight views of 0 to 23 pixels and a full view
+ONE_DRAIN_RANDOM_GROUPS = 8
+ONE_DRAIN_RANDOM_VIEWS = (4, 8)
+ONE_DRAIN_RANDOM_PIXELS = 23
 
 
 def named(part: str) -> str:
@@ -688,15 +720,19 @@ def ready_figures(source) -> dict:
         "longest_run": source.ready_low_longest,
         "longest_run_start": source.ready_low_longest_start,
         "first_low_cycles": source.ready_low_cycles[:5],
+        "runs": [length for _, length in source.ready_runs() if length >= REPORTED_RUN][:REPORTED_RUNS],
     }
 
 
 async def check_ready_run(
-    env: PcdEnv, views: int, shorts: int, accepted, cycles: int, parts, limit: int, key: str
+    env: PcdEnv, views: int, shorts: int, accepted, cycles: int, parts, limit: int, key: str, guard=None
 ) -> dict:
     """Finish the run, check the views, the counters and the envelope, and only then hold the
     longest run of s_axis_tready low (over parts, from ready_figures) against limit, so that a
-    data, counter, view or protocol fault fails on its own and never as a throughput miss."""
+    data, counter, view or protocol fault fails on its own and never as a throughput miss.
+
+    guard, if given, is called after those checks and before the ready check, to confirm that
+    the stimulus reached the case that the test is named for."""
     low_share = 1 - env.sink.ready_cycles / max(env.sink.cycles_seen, 1)
     left = np.array(env.sink.cycles, dtype=np.int64)
     accepted = np.array(accepted, dtype=np.int64)
@@ -713,6 +749,8 @@ async def check_ready_run(
     assert env.scoreboard.views_checked == views, f"{env.scoreboard.views_checked} of {views} views checked"
     assert status_count(env, "SHORT") == shorts, f"{status_count(env, 'SHORT')} short views, sent {shorts}"
     assert excess <= 256 + 1e-6, f"the link left its envelope by {excess - 256:.1f} beats"
+    if guard is not None:
+        guard()
 
     worst_part = max(parts, key=lambda part: part["longest_run"])
     worst, measured = env.latency()
@@ -723,6 +761,7 @@ async def check_ready_run(
         "s_axis_tready_low_cycles": sum(part["low_cycles"] for part in parts),
         "s_axis_tready_longest_low_run": worst_part["longest_run"],
         "longest_low_runs": [part["longest_run"] for part in parts],
+        "low_runs": [part["runs"] for part in parts],
         "longest_low_run_limit": limit,
         "input_stall_cycles": env.source.stalls,
         "m_axis_tready_low_share": round(low_share, 4),
@@ -793,14 +832,28 @@ async def stream_throughput_tiny_views(dut):
     await run_throughput(env, sizes, f"throughput_tiny_{env.max_row_len}", limit)
 
 
-async def run_short_row_groups(env: PcdEnv, groups, key: str, limit: int = SHORT_ROW_TINY_VIEWS_READY_LOW) -> None:
+async def run_short_row_groups(
+    env: PcdEnv,
+    groups,
+    key: str,
+    limit: int = SHORT_ROW_TINY_VIEWS_READY_LOW,
+    pause_rows: int | None = None,
+    guard=None,
+) -> None:
     """Groups of views at ROW_LEN 512 and NUM_ROWS 4, each sent by the link model from an idle
     block and a full allowance, with s_axis_tready sampled in every cycle and its longest low
-    run held against limit."""
+    run held against limit.
+
+    With pause_rows, the link sends the header and that many rows of each group's first view,
+    then waits until its allowance is full before the rest of the group. guard, if given, is
+    called with the source positions of the groups' first beats after the data checks and
+    before the ready check.
+    """
     await env.configure(enable=True, num_rows=SHORT_ROW_NUM_ROWS)
     pixels = geometry(env)
     assert env.model.row_len == env.max_row_len == SHORT_ROW_LEN, f"the pattern is set at MAX_ROW_LEN {SHORT_ROW_LEN}"
     first = env.cycle
+    starts = []
     accepted = []
     parts = []
     views = 0
@@ -809,20 +862,71 @@ async def run_short_row_groups(env: PcdEnv, groups, key: str, limit: int = SHORT
         # Let the link's allowance refill on the idle block, watching input ready all along
         env.source.watch_ready()
         await ClockCycles(env.dut.clk, ENVELOPE_REFILL)
-        first = env.source.position
+        start = env.source.position
+        starts.append(start)
         for number, size in enumerate(sizes):
-            env.send_view(pcd_data.random_counts(named(f"{key}_{group}_{number}"), size))
+            counts = pcd_data.random_counts(named(f"{key}_{group}_{number}"), size)
+            if number or pause_rows is None:
+                env.send_view(counts)
+                continue
+
+            # Send the first rows, then hold the link until its allowance is full
+            split = 1 + pause_rows * env.model.row_len
+            assert size > split - 1, f"a first view of {size} pixels ends before the pause"
+            _, (data, user, last) = env.numbered_view(counts)
+            env.send(data[:split], user[:split], last[:split])
+            env.source.link.pause_until_full()
+            env.send(data[split:], user[split:], last[split:])
         beats = sum(sizes) + 2 * len(sizes)
-        env.log.info(f"stream: {key}: group {group}, views of {list(sizes)} pixels, {beats} beats")
+        env.log.info(f"stream: {key}: group {group}, views of {compact_sizes(sizes)} pixels, {beats} beats")
         await env.wait_idle()
-        accepted += env.source.accept_cycles[first : first + beats]
+        accepted += env.source.accept_cycles[start : start + beats]
         parts.append(ready_figures(env.source))
         env.log.info(f"stream: {key}: group {group}: s_axis_tready {parts[-1]}")
         views += len(sizes)
         shorts += sum(1 for size in sizes if size < pixels)
     env.source.monitor = False
     cycles = env.cycle - first
-    await check_ready_run(env, views, shorts, accepted, cycles, parts, limit, key)
+    check = None if guard is None else lambda: guard(starts)
+    await check_ready_run(env, views, shorts, accepted, cycles, parts, limit, key, check)
+
+
+def compact_sizes(sizes) -> str:
+    """View sizes for the log, repeats of one size folded."""
+    parts = []
+    for size in sizes:
+        if parts and parts[-1][0] == size:
+            parts[-1][1] += 1
+        else:
+            parts.append([size, 1])
+    return "[" + ", ".join(f"{size}" if count == 1 else f"{size} x {count}" for size, count in parts) + "]"
+
+
+def drain_start(env: PcdEnv, start: int, sizes, view: int, since: int | None = None) -> dict:
+    """Port figures of the drain of view number view in a group whose first beat is the source's
+    beat start: the cycles of its trailer's handshakes in and out, the last cycle before the
+    trailer (from cycle since, or from the group's first beat) in which a beat waited on
+    s_axis_tready low, and whether a beat was accepted in every cycle from that one to the
+    trailer."""
+    source = env.source
+    trailer = start + sum(sizes[: view + 1]) + 2 * (view + 1) - 1
+    cycle = source.accept_cycles[trailer]
+    number = sum(source.last[: trailer + 1]) - 1
+    out = env.sink.trailer_cycles[number] if number < len(env.sink.trailer_cycles) else None
+    index = bisect.bisect_left(source.stall_cycles, cycle)
+    stall = source.stall_cycles[index - 1] if index else None
+    if stall is not None and stall < (source.accept_cycles[start] if since is None else since):
+        stall = None
+    every_cycle = False
+    if stall is not None:
+        after = bisect.bisect_right(source.accept_cycles, stall)
+        every_cycle = trailer + 1 - after == cycle - stall
+    return {
+        "trailer_in": cycle,
+        "trailer_out": out,
+        "last_stall": stall,
+        "beat_every_cycle_since": every_cycle,
+    }
 
 
 def short_row_view(last_row: int) -> int:
@@ -883,23 +987,96 @@ async def stream_short_row_tiny_random(dut):
 @cocotb.test()
 async def stream_short_row_many_tiny(dut):
     """A view whose last row is short, four or more views shorter than a row and a full view,
-    from the case named in VHC_PCD_MANY_TINY: s_axis_tready low for no longer than the known
-    issue's figure."""
+    from the case named in VHC_PCD_MANY_TINY: s_axis_tready high in every cycle."""
     case = os.environ["VHC_PCD_MANY_TINY"]
     last_row, tiny, stalls = SHORT_ROW_MANY_TINY_CASES[case]
     ready = ReadyPattern("random", seed=named("many_tiny_ready"), probability=0.1) if stalls else None
     env = await started(dut, link=LinkModel("worst", seed=named("many_tiny_link")), ready=ready)
     group = (short_row_view(last_row), *tiny, SHORT_ROW_FULL_VIEW)
-    await run_short_row_groups(env, [group], f"short_row_many_tiny_{case}", SHORT_ROW_MANY_TINY_READY_LOW)
+    await run_short_row_groups(env, [group], f"short_row_many_tiny_{case}", READY_LOW_LIMIT)
 
 
 @cocotb.test()
 async def stream_short_row_four_tiny(dut):
-    """A short-last-row view, four views of one pixel, then a full view: the frames of the four
-    views and the next header exceed the frame queue while the short row drains."""
+    """A short-last-row view, four views of one pixel, then a full view, output ready:
+    s_axis_tready high in every cycle."""
     env = await started(dut, link=LinkModel("greedy", seed=named("short_four_tiny_link")))
     groups = [(short_row_view(1), 1, 1, 1, 1, SHORT_ROW_FULL_VIEW)]
-    await run_short_row_groups(env, groups, "short_row_four_tiny", SHORT_ROW_MANY_TINY_READY_LOW)
+    await run_short_row_groups(env, groups, "short_row_four_tiny", READY_LOW_LIMIT)
+
+
+@cocotb.test()
+async def stream_drain_with_backlog(dut):
+    """A view, four views shorter than a row, a view of one row, four more and a full view,
+    from the case named in VHC_PCD_BACKLOG, the link paused before the first view's last row:
+    s_axis_tready high in every cycle. Where input ready falls during the first drain, the
+    one-row view's drain starts with beats in the input FIFO, which the test confirms from
+    the handshakes."""
+    case = os.environ["VHC_PCD_BACKLOG"]
+    first_view, tiny, stalls = DRAIN_BACKLOG_CASES[case]
+    ready = ReadyPattern("random", seed=named("backlog_ready"), probability=0.1) if stalls else None
+    env = await started(dut, link=LinkModel("greedy", seed=named("backlog_link")), ready=ready)
+    views = (first_view, *(tiny,) * BACKLOG_TINY_VIEWS, BACKLOG_ROW_VIEW, *(tiny,) * BACKLOG_TINY_VIEWS)
+    group = (*views, SHORT_ROW_FULL_VIEW)
+    key = f"drain_with_backlog_{case}"
+    row_view = BACKLOG_TINY_VIEWS + 1
+
+    def backlog(starts) -> None:
+        # Both drains, seen from the ports
+        first = drain_start(env, starts[0], group, 0)
+        second = drain_start(env, starts[0], group, row_view, since=first["trailer_in"])
+        env.log.info(f"stream: {key}: first drain from {first}, one-row view's drain from {second}")
+        save_results(f"{key}_drains", {"first": first, "one_row_view": second})
+
+        # A stall during the first drain leaves the input FIFO full, and it cannot empty while a
+        # beat arrives in every cycle, so the next drain starts with beats in it. With no stall
+        # there is no backlog, and the one-row view's drain meets an empty input FIFO.
+        if second["last_stall"] is None:
+            env.log.info(f"stream: {key}: input ready high in every cycle from the first drain to the one-row view's")
+            return
+        assert second["beat_every_cycle_since"], (
+            f"a cycle without an input beat between the stall at cycle {second['last_stall']} and the one-row "
+            f"view's trailer at cycle {second['trailer_in']}, so its drain may start with an empty input FIFO"
+        )
+
+    await run_short_row_groups(env, [group], key, READY_LOW_LIMIT, PAUSE_ROWS, backlog)
+
+
+@cocotb.test()
+async def stream_many_views_one_drain(dut):
+    """A view, a run of views shorter than a row and a full view, from the case named in
+    VHC_PCD_ONE_DRAIN, the link paused before the first view's last row, so the run arrives at
+    the full rate during that row's drain: s_axis_tready high in every cycle."""
+    case = os.environ["VHC_PCD_ONE_DRAIN"]
+    first_view, tiny = ONE_DRAIN_CASES[case]
+    env = await started(dut, link=LinkModel("greedy", seed=named("one_drain_link")))
+    group = (first_view, *tiny, SHORT_ROW_FULL_VIEW)
+    key = f"many_views_one_drain_{case}"
+
+    def drain(starts) -> None:
+        figures = drain_start(env, starts[0], group, 0)
+        env.log.info(f"stream: {key}: drain from {figures}")
+        save_results(f"{key}_drain", figures)
+
+    await run_short_row_groups(env, [group], key, READY_LOW_LIMIT, PAUSE_ROWS, drain)
+
+
+@cocotb.test()
+async def stream_many_views_random(dut):
+    """Groups of a view whose last row is short, four to eight views of 0 to 23 pixels and a
+    full view, sizes drawn at random, the link paused before the short row, m_axis_tready low
+    in 10% of cycles at random: s_axis_tready high in every cycle."""
+    ready = ReadyPattern("random", seed=named("one_drain_random_ready"), probability=0.1)
+    env = await started(dut, link=LinkModel("greedy", seed=named("one_drain_random_link")), ready=ready)
+    rng = pcd_data.rng_for(named("one_drain_random_sizes"))
+    groups = []
+    for _ in range(ONE_DRAIN_RANDOM_GROUPS):
+        # Draw the short row log-uniform from 1 to ROW_LEN - 1, so that small ones are common
+        last_row = int(np.exp(rng.uniform(0.0, np.log(SHORT_ROW_LEN - 1))))
+        count = int(rng.integers(ONE_DRAIN_RANDOM_VIEWS[0], ONE_DRAIN_RANDOM_VIEWS[1] + 1))
+        tiny = rng.integers(0, ONE_DRAIN_RANDOM_PIXELS + 1, count).tolist()
+        groups.append((short_row_view(last_row), *tiny, SHORT_ROW_FULL_VIEW))
+    await run_short_row_groups(env, groups, "many_views_random", READY_LOW_LIMIT, PAUSE_ROWS)
 
 
 # Pairs of a short view of two rows of two and an empty view, at the full rate, fewer views
@@ -1071,6 +1248,32 @@ def test_pcd_stream_short_row_many_tiny(case):
 
 def test_pcd_stream_short_row_four_tiny():
     run_test(PCD_FULL, MODULE, "stream_short_row_four_tiny", seed=named("pcd_short_row_four_tiny"))
+
+
+@pytest.mark.parametrize("case", list(DRAIN_BACKLOG_CASES))
+def test_pcd_stream_drain_with_backlog(case):
+    run_test(
+        PCD_FULL,
+        MODULE,
+        "stream_drain_with_backlog",
+        seed=named(f"pcd_drain_with_backlog_{case}"),
+        extra_env={"VHC_PCD_BACKLOG": case},
+    )
+
+
+@pytest.mark.parametrize("case", list(ONE_DRAIN_CASES))
+def test_pcd_stream_many_views_one_drain(case):
+    run_test(
+        PCD_FULL,
+        MODULE,
+        "stream_many_views_one_drain",
+        seed=named(f"pcd_many_views_one_drain_{case}"),
+        extra_env={"VHC_PCD_ONE_DRAIN": case},
+    )
+
+
+def test_pcd_stream_many_views_random():
+    run_test(PCD_FULL, MODULE, "stream_many_views_random", seed=named("pcd_many_views_random"))
 
 
 def test_pcd_stream_short_then_empty():
