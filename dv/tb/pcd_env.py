@@ -28,6 +28,10 @@ MASK64 = (1 << 64) - 1
 ENVELOPE_BURST = 256
 ENVELOPE_RATE = 0.8
 RUN_MAX = 1280
+LINK_MODES = ("full", "random", "greedy", "worst", "steady")
+
+# Steady link: the allowance may fall at most four fifths of a beat below full
+STEADY_SLACK = 4
 
 # Shared builds: most tests run at the small size, the throughput target at the default
 SMALL_PARAMETERS = {"MAX_ROW_LEN": 16, "MAX_PIXELS": 256, "COUNT_W": 8}
@@ -100,14 +104,17 @@ class LinkModel:
     (a beat with probability ``rate`` a cycle, held to the envelope), ``greedy`` (every beat
     as early as the envelope allows) and ``worst`` (full-rate runs of ``run`` beats, each
     started as soon as the envelope allows the whole run, the worst case of the
-    specification's envelope). The envelope holds for the accepted beats as long as
-    s_axis_tready stays high; a stalled beat moves the later ones back. Between two
-    schedules, pause_until_full() holds the next beat back until the whole allowance of 256
-    beats has returned, so a test can start a full-rate stretch in the middle of a view.
+    specification's envelope) and ``steady`` (a beat in every cycle that leaves the allowance
+    less than one beat short of full, so four beats in every five cycles and never a longer
+    run). The envelope holds for the accepted beats as long as s_axis_tready stays high; a
+    stalled beat moves the later ones back. Between two schedules, pause_until_full() holds
+    the next beat back until the whole allowance of 256 beats has returned, so a test can
+    start a full-rate stretch in the middle of a view, and switch() changes the mode while
+    keeping the envelope's account.
     """
 
     def __init__(self, mode: str = "full", seed: str = "link", rate: float = 0.8, run: int = RUN_MAX):
-        assert mode in ("full", "random", "greedy", "worst"), mode
+        assert mode in LINK_MODES, mode
         assert run <= RUN_MAX
         self.mode = mode
         self.rng = np.random.default_rng(seed_value(seed))
@@ -116,6 +123,13 @@ class LinkModel:
         self.next_cycle = 0
         self.delivered = 0
         self.level = None
+        self.run_left = 0
+
+    def switch(self, mode: str) -> None:
+        """Schedule the next beats in another mode, from the allowance left by the earlier ones."""
+        assert mode in LINK_MODES, mode
+        assert "full" not in (mode, self.mode), "the full mode keeps no envelope"
+        self.mode = mode
         self.run_left = 0
 
     def pause_until_full(self) -> None:
@@ -155,6 +169,8 @@ class LinkModel:
                 want = run_left > 0
             elif self.mode == "greedy":
                 want = here + 1 <= burst + level
+            elif self.mode == "steady":
+                want = here + 1 <= STEADY_SLACK + level
             else:
                 if draw >= len(draws):
                     draws = self.rng.random(4 * count + 64).tolist()
