@@ -113,6 +113,19 @@ ONE_DRAIN_RANDOM_GROUPS = 8
 ONE_DRAIN_RANDOM_VIEWS = (4, 8)
 ONE_DRAIN_RANDOM_PIXELS = 23
 
+# Output backlog at MAX_ROW_LEN 512 with m_axis_tready low in 10% of cycles: view A of two
+# rows, its header and first row at 0.8 beats a cycle, then one full-rate run from A's second
+# row through its trailer into empty views, then empty views at 0.8 beats a cycle for at
+# least PAYOUT_STEADY_CYCLES (1,664 views last about 3,200 cycles past the run) and a full
+# view. A block that owes ROW_LEN items at the end of the run pays them out while the input
+# still arrives, so output demand stays at the full rate for PAYOUT_CYCLES.
+PAYOUT_ROW_LEN = 512
+PAYOUT_NUM_ROWS = 2
+PAYOUT_EMPTY_VIEWS = 1664
+PAYOUT_STEADY_CYCLES = 3000
+PAYOUT_CYCLES = RUN_MAX + 5 * PAYOUT_ROW_LEN
+PAYOUT_SEEDS = ("granite", "saffron")
+
 
 def named(part: str) -> str:
     """A seed name for one part of the run, taken from the run's own seed."""
@@ -1079,9 +1092,135 @@ async def stream_many_views_random(dut):
     await run_short_row_groups(env, groups, "many_views_random", READY_LOW_LIMIT, PAUSE_ROWS)
 
 
+def longest_run(cycles) -> int:
+    """Most beats in consecutive cycles."""
+    cycles = np.asarray(cycles, dtype=np.int64)
+    if cycles.size == 0:
+        return 0
+    breaks = np.flatnonzero(np.diff(cycles) != 1)
+    edges = np.concatenate([[-1], breaks, [cycles.size - 1]])
+    return int(np.diff(edges).max())
+
+
+@cocotb.test()
+async def stream_backlog_payout(dut):
+    """View A of two rows at MAX_ROW_LEN, its first row at 0.8 beats a cycle, then one
+    full-rate run of A's last row, its trailer and empty views, empty views at 0.8 beats a
+    cycle and a full view, m_axis_tready low in 10% of cycles: every view out and
+    s_axis_tready high in every cycle, with the largest backlog of the ports reported."""
+    link = LinkModel("steady", seed=named("payout_link"))
+    ready = ReadyPattern("random", seed=named("payout_ready"), probability=0.1)
+    env = await started(dut, link=link, ready=ready)
+    await env.configure(enable=True, num_rows=PAYOUT_NUM_ROWS)
+    row_len = env.model.row_len
+    assert row_len == env.max_row_len == PAYOUT_ROW_LEN, f"the pattern is set at MAX_ROW_LEN {PAYOUT_ROW_LEN}"
+    pixels = geometry(env)
+    key = "backlog_payout"
+    env.source.watch_ready()
+    first = env.cycle
+    start = env.source.position
+
+    # Send A's header and first row at 0.8 beats a cycle, so the allowance stays full
+    _, (data, user, last) = env.numbered_view(pcd_data.random_counts(named("payout_first"), pixels))
+    split = 1 + row_len
+    env.send(data[:split], user[:split], last[:split])
+
+    # Send the rest as early as the envelope allows: a full-rate run, then 0.8 beats a cycle
+    link.pause_until_full()
+    link.switch("greedy")
+    env.send(data[split:], user[split:], last[split:])
+    for number in range(PAYOUT_EMPTY_VIEWS):
+        env.send_view(pcd_data.random_counts(named(f"payout_empty_{number}"), 0))
+    env.send_view(pcd_data.random_counts(named("payout_last"), pixels))
+    sizes = [pixels, *(0,) * PAYOUT_EMPTY_VIEWS, pixels]
+    beats = sum(sizes) + 2 * len(sizes)
+    env.log.info(f"stream: {key}: views of {compact_sizes(sizes)} pixels, {beats} beats")
+
+    await env.wait_idle()
+    env.source.monitor = False
+    cycles = env.cycle - first
+    accepted = env.source.accept_cycles[start : start + beats]
+    plan = np.array(env.source.release[start : start + beats], dtype=np.int64)
+
+    def payout() -> None:
+        # Confirm the link's plan: no full-rate run before A's last row, one run of RUN_MAX
+        # beats from it, and empty views long after the run
+        run = plan[split : split + RUN_MAX]
+        last_empty = pixels + 2 + 2 * PAYOUT_EMPTY_VIEWS - 1
+        before = longest_run(plan[:split])
+        assert before <= 4, f"A's first row arrived in runs of up to {before} beats, not at 0.8 beats a cycle"
+        full_rate = longest_run(plan[split:]) == RUN_MAX and run[-1] - run[0] == RUN_MAX - 1
+        assert full_rate, f"no full-rate run of {RUN_MAX} beats from A's last row"
+        steady = int(plan[last_empty] - run[-1])
+        assert steady >= PAYOUT_STEADY_CYCLES, f"empty views for {steady} cycles after the run"
+
+        # Measure the backlog of accepted beats not yet out, from the handshakes
+        taken = np.array(accepted, dtype=np.int64)
+        left = np.array(env.sink.cycles, dtype=np.int64)
+        backlog = np.arange(1, taken.size + 1) - np.searchsorted(left, taken, side="right")
+        peak = int(backlog.argmax())
+        run_start = int(taken[split])
+
+        def backlog_at(cycle: int) -> int:
+            return int(np.searchsorted(taken, cycle, side="right") - np.searchsorted(left, cycle, side="right"))
+
+        figures = {
+            "run_start": run_start,
+            "empty_views_after_run_cycles": steady,
+            "largest_backlog_beats": int(backlog[peak]),
+            "largest_backlog_after_run_start_cycles": int(taken[peak]) - run_start,
+            "backlog_at_run_end": backlog_at(run_start + RUN_MAX - 1),
+            "backlog_at_payout_end": backlog_at(run_start + PAYOUT_CYCLES - 1),
+            "payout_cycles": PAYOUT_CYCLES,
+        }
+        env.log.info(f"stream: {key}: {figures}")
+        save_results(f"{key}_backlog", figures)
+
+    await check_ready_run(
+        env, len(sizes), PAYOUT_EMPTY_VIEWS, accepted, cycles, [ready_figures(env.source)], READY_LOW_LIMIT, key, payout
+    )
+
+
 # Pairs of a short view of two rows of two and an empty view, at the full rate, fewer views
 # than the small build's 8-bit counters hold
 SHORT_EMPTY_PAIRS = 120
+
+# Pairs of a view of three pixels (ROW_LEN 2, NUM_ROWS 2) and a view of one pixel, at the full
+# rate: as many as the small build's 8-bit VIEW_IN and VIEW_OUT counters hold
+ROW_TWO_PAIRS = ((1 << SMALL_PARAMETERS["COUNT_W"]) - 1) // 2
+
+
+async def run_full_rate_views(env: PcdEnv, sizes, key: str, name: str) -> None:
+    """Views at ROW_LEN 2 and NUM_ROWS 2, counts drawn from seeds named after name, in one
+    full-rate run from a full allowance with the output ready: s_axis_tready high in every
+    cycle and every trailer within ROW_LEN + 64 cycles of its handshake."""
+    await env.configure(enable=True, row_len=2, num_rows=2)
+    await ClockCycles(env.dut.clk, ENVELOPE_REFILL)
+    env.source.watch_ready()
+    first = env.cycle
+    for number, size in enumerate(sizes):
+        env.send_view(pcd_data.random_counts(named(f"{name}_{number}"), size))
+    beats = sum(sizes) + 2 * len(sizes)
+    env.log.info(f"stream: {key}: {len(sizes)} views, {beats} beats at the full rate")
+    await env.wait_idle()
+    env.source.monitor = False
+    accepted = env.source.accept_cycles[-beats:]
+    limit = env.model.row_len + LATENCY_MARGIN
+    shorts = sum(1 for size in sizes if size < geometry(env))
+    failures = []
+    try:
+        parts = [ready_figures(env.source)]
+        cycles = env.cycle - first
+        await check_ready_run(env, len(sizes), shorts, accepted, cycles, parts, READY_LOW_LIMIT, key)
+    except AssertionError as failure:
+        failures.append(str(failure))
+    worst, measured = env.latency()
+    env.log.info(f"stream: {key}: worst latency {worst} cycles over {measured} views, limit {limit}")
+    if measured != len(sizes):
+        failures.append(f"latency measured on {measured} of {len(sizes)} views")
+    if worst > limit:
+        failures.append(f"worst latency {worst} cycles, limit {limit}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()
@@ -1090,31 +1229,16 @@ async def stream_short_then_empty(dut):
     view, in one full-rate run with the output ready: s_axis_tready high in every cycle, and
     every trailer within ROW_LEN + 64 cycles of its handshake."""
     env = await started(dut, link=LinkModel("greedy", seed=named("short_empty_link")))
-    await env.configure(enable=True, row_len=2, num_rows=2)
-    await ClockCycles(dut.clk, ENVELOPE_REFILL)
-    env.source.watch_ready()
-    first = env.cycle
-    sizes = [3, 0] * SHORT_EMPTY_PAIRS
-    for number, size in enumerate(sizes):
-        env.send_view(pcd_data.random_counts(named(f"short_empty_{number}"), size))
-    beats = sum(sizes) + 2 * len(sizes)
-    env.log.info(f"stream: short_then_empty: {len(sizes)} views, {beats} beats at the full rate")
-    await env.wait_idle()
-    env.source.monitor = False
-    accepted = env.source.accept_cycles[-beats:]
-    limit = env.model.row_len + LATENCY_MARGIN
-    failures = []
-    try:
-        parts = [ready_figures(env.source)]
-        cycles = env.cycle - first
-        await check_ready_run(env, len(sizes), len(sizes), accepted, cycles, parts, READY_LOW_LIMIT, "short_then_empty")
-    except AssertionError as failure:
-        failures.append(str(failure))
-    worst, measured = env.latency()
-    env.log.info(f"stream: short_then_empty: worst latency {worst} cycles over {measured} views, limit {limit}")
-    if worst > limit:
-        failures.append(f"worst latency {worst} cycles, limit {limit}")
-    assert not failures, "; ".join(failures)
+    await run_full_rate_views(env, [3, 0] * SHORT_EMPTY_PAIRS, "short_then_empty", "short_empty")
+
+
+@cocotb.test()
+async def stream_row_two_pairs(dut):
+    """Pairs of a view of ROW_LEN 2 and NUM_ROWS 2 whose last row has one pixel and a view of
+    one pixel, in one full-rate run with the output ready: s_axis_tready high in every cycle,
+    and every trailer within ROW_LEN + 64 cycles of its handshake."""
+    env = await started(dut, link=LinkModel("greedy", seed=named("row_two_link")))
+    await run_full_rate_views(env, [3, 1] * ROW_TWO_PAIRS, "row_two_pairs", "row_two")
 
 
 # Pytest entry points
@@ -1278,3 +1402,12 @@ def test_pcd_stream_many_views_random():
 
 def test_pcd_stream_short_then_empty():
     run_test(PCD_SMALL, MODULE, "stream_short_then_empty", seed=named("pcd_short_then_empty"))
+
+
+def test_pcd_stream_row_two_pairs():
+    run_test(PCD_SMALL, MODULE, "stream_row_two_pairs", seed=named("pcd_row_two_pairs"))
+
+
+@pytest.mark.parametrize("seed", PAYOUT_SEEDS)
+def test_pcd_stream_backlog_payout(seed):
+    run_test(PCD_FULL, MODULE, "stream_backlog_payout", seed=named(f"pcd_backlog_payout_{seed}"))
