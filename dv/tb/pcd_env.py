@@ -28,6 +28,10 @@ MASK64 = (1 << 64) - 1
 ENVELOPE_BURST = 256
 ENVELOPE_RATE = 0.8
 RUN_MAX = 1280
+LINK_MODES = ("full", "random", "greedy", "worst", "steady")
+
+# Steady link: the allowance may fall at most four fifths of a beat below full
+STEADY_SLACK = 4
 
 # Shared builds: most tests run at the small size, the throughput target at the default
 SMALL_PARAMETERS = {"MAX_ROW_LEN": 16, "MAX_PIXELS": 256, "COUNT_W": 8}
@@ -100,12 +104,17 @@ class LinkModel:
     (a beat with probability ``rate`` a cycle, held to the envelope), ``greedy`` (every beat
     as early as the envelope allows) and ``worst`` (full-rate runs of ``run`` beats, each
     started as soon as the envelope allows the whole run, the worst case of the
-    specification's envelope). The envelope holds for the accepted beats as long as
-    s_axis_tready stays high; a stalled beat moves the later ones back.
+    specification's envelope) and ``steady`` (a beat in every cycle that leaves the allowance
+    less than one beat short of full, so four beats in every five cycles and never a longer
+    run). The envelope holds for the accepted beats as long as s_axis_tready stays high; a
+    stalled beat moves the later ones back. Between two schedules, pause_until_full() holds
+    the next beat back until the whole allowance of 256 beats has returned, so a test can
+    start a full-rate stretch in the middle of a view, and switch() changes the mode while
+    keeping the envelope's account.
     """
 
     def __init__(self, mode: str = "full", seed: str = "link", rate: float = 0.8, run: int = RUN_MAX):
-        assert mode in ("full", "random", "greedy", "worst"), mode
+        assert mode in LINK_MODES, mode
         assert run <= RUN_MAX
         self.mode = mode
         self.rng = np.random.default_rng(seed_value(seed))
@@ -115,6 +124,23 @@ class LinkModel:
         self.delivered = 0
         self.level = None
         self.run_left = 0
+
+    def switch(self, mode: str) -> None:
+        """Schedule the next beats in another mode, from the allowance left by the earlier ones."""
+        assert mode in LINK_MODES, mode
+        assert "full" not in (mode, self.mode), "the full mode keeps no envelope"
+        self.mode = mode
+        self.run_left = 0
+
+    def pause_until_full(self) -> None:
+        """Release no further beat before the first cycle at which the allowance is full again."""
+        assert self.mode != "full", "the full mode keeps no envelope"
+        if self.level is None:
+            return
+
+        # The allowance is full once 5 A - 4 s is back down to its lowest earlier value
+        full = -(-(5 * self.delivered - self.level) // 4)
+        self.next_cycle = max(self.next_cycle, full)
 
     def schedule(self, count: int, start: int) -> np.ndarray:
         """Cycles from which each of the next count beats may be offered."""
@@ -143,6 +169,8 @@ class LinkModel:
                 want = run_left > 0
             elif self.mode == "greedy":
                 want = here + 1 <= burst + level
+            elif self.mode == "steady":
+                want = here + 1 <= STEADY_SLACK + level
             else:
                 if draw >= len(draws):
                     draws = self.rng.random(4 * count + 64).tolist()
@@ -249,6 +277,8 @@ class PcdSource:
         self.ready_low_run = 0
         self.ready_low_longest = 0
         self.ready_low_longest_start = None
+        self.ready_low_runs = []
+        self.ready_low_cycle = None
         self.closing_cycles = set()
         self.closing_ready = []
         self.view_open = False
@@ -284,6 +314,15 @@ class PcdSource:
         self.ready_low_run = 0
         self.ready_low_longest = 0
         self.ready_low_longest_start = None
+        self.ready_low_runs = []
+
+    def ready_runs(self) -> list[tuple[int, int]]:
+        """(first cycle, length) of every run of s_axis_tready low since watch_ready(), an
+        unfinished one included."""
+        runs = list(self.ready_low_runs)
+        if self.ready_low_run:
+            runs.append((self.ready_low_cycle - self.ready_low_run + 1, self.ready_low_run))
+        return runs
 
     @property
     def pending(self) -> int:
@@ -320,9 +359,12 @@ class PcdSource:
                     self.shift += 1
             if self.monitor and not closing:
                 if ready:
+                    if self.ready_low_run:
+                        self.ready_low_runs.append((self.ready_low_cycle - self.ready_low_run + 1, self.ready_low_run))
                     self.ready_low_run = 0
                 else:
                     self.ready_low += 1
+                    self.ready_low_cycle = cycle - 1
                     if len(self.ready_low_cycles) < 1000:
                         self.ready_low_cycles.append(cycle - 1)
                     self.ready_low_run += 1
