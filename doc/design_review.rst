@@ -317,7 +317,8 @@ The engine's plan was read against the requirements in the same way before its
 specification was written, across ordinary operation, limits, mode changes and budgets.
 Row PCD6 came from working the specification's error bound through the formats of the
 plan. Rows PCD7 and PCD8 came from a reading of the pixel ring that later replaced the
-stencil's row slots.
+stencil's row slots, and rows PCD9 to PCD12 from a reading of the deeper frame queue and
+the first-pixel rule that mended PCD8.
 
 .. list-table::
    :header-rows: 1
@@ -426,13 +427,65 @@ stencil's row slots.
        headers and trailers of three views shorter than a row and the next header. With
        four such views the next header waits for the drain, and at ``MAX_ROW_LEN`` 512 a
        view with one pixel in its last row, four views of one pixel and a full view hold
-       input ready low for 443 cycles in a row.
+       input ready low for 443 cycles in a row. Any view's last-row drain can meet such
+       views, and a drain that starts with beats in the input FIFO holds ready low for
+       nearly the whole drain.
+     - high
+     - First-row pixels no longer take a first-pixel register: output (0, 0) reads its
+       centre through the RAM port that its missing above neighbour leaves free, and the
+       registers serve only rows below a view's first row. The frame queue holds
+       ``MAX_ROW_LEN`` + 72 entries or more, rounded up to a power of two, in a RAM
+       behind four head registers. While credit B lasts, the stencil never owes more
+       than about one row of items, so no header or trailer waits for the queue and no
+       first-row pixel waits for the ring.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_many_tiny``,
+       ``test_pcd_stream_short_row_four_tiny``, ``test_pcd_stream_drain_with_backlog``
+       (a drain that starts with the input FIFO full), ``test_pcd_stream_many_views_one_drain``
+       (4 to 230 empty views, 160 one-pixel and 60 five-pixel views in one drain),
+       ``test_pcd_stream_many_views_random`` and ``test_pcd_view_mix.py``, all with input
+       ready high in every cycle. ``test_pcd_stencil.py``:
+       ``test_pcd_stencil_tiny_views_full_rate`` and ``test_pcd_stencil_ring_and_queue_full``.
+       The proofs ``pcd_stencil_slot``, ``pcd_stencil_ring``, ``pcd_stencil_order`` and
+       ``pcd_stencil_frames``.
+   * - PCD9
+     - With the deeper queue the stencil can owe a whole row of headers and trailers at
+       the end of a full-rate input run and pay them out at one a cycle while the input
+       delivers 0.8. Output demand then runs at the full rate for 1,280 + 512 / 0.2 =
+       3,840 cycles, not the 1,792 of the specification's earlier arithmetic, and the
+       output backlog reaches about 384 beats plus random spread.
      - medium
-     - Open, listed in the README's known issues with the length of the run. Any view's
-       last-row drain can meet four such views, not only a short row's. A deeper queue
-       only moves the limit, because a drain of ``ROW_LEN`` cycles can meet about
-       ``ROW_LEN`` / 2 empty views.
-     - ``test_pcd_stream.py``: ``test_pcd_stream_short_row_many_tiny`` (four one-pixel,
-       four empty and eight tiny views, and four one-pixel views with 10% output stalls)
-       and ``test_pcd_stream_short_row_four_tiny``, which hold the run to 466 cycles and
-       fail on any other check.
+     - The 512-entry output FIFO still holds it. The specification's throughput
+       arithmetic states the longer run.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_backlog_payout`` (a view of two rows,
+       its second row, its trailer and empty views in one 1,280-beat run, then empty
+       views at 0.8 beats a cycle, with 10% output stalls): input ready high in every
+       cycle.
+   * - PCD10
+     - A frame queue with one cycle more from push to head makes a trailer queued behind
+       a header start its drain a cycle late. At ``ROW_LEN`` 2, pairs of a view of three
+       pixels and a view of one pixel at the full rate then add one input FIFO entry per
+       pair, and input ready falls.
+     - medium
+     - A push is taken straight into a free head register while nothing waits in the
+       RAM, and a RAM word reaches its head register before the entries ahead of it have
+       left, so the head is valid in every cycle in which the queue holds an entry.
+     - ``test_pcd_stream.py``: ``test_pcd_stream_row_two_pairs`` and
+       ``test_pcd_stream_short_then_empty``. The proof ``pcd_stencil_frames``.
+   * - PCD11
+     - A header that closes an open view is one input beat but makes two output beats,
+       the closing trailer and the header. A stream of such headers at 0.5 beats a cycle
+       keeps to the link envelope and asks one output beat a cycle, more than the 0.9 a
+       cycle that 10% output stalls leave, so input ready falls once the output FIFO
+       fills.
+     - medium
+     - Open. The envelope counts input beats, so the throughput statement cannot hold
+       for such input. Listed in the README's known issues.
+     - None.
+   * - PCD12
+     - A view whose ``ROW_LEN`` is smaller than that of the view before it can reach its
+       second row while that view's last row is still draining. Its second-row pixels
+       issue outputs, so they wait for the drain, and the input FIFO fills.
+     - low
+     - Open. The throughput statement is made at ``ROW_LEN`` equal to ``MAX_ROW_LEN``.
+       Listed in the README's known issues.
+     - None.

@@ -20,7 +20,7 @@ Parameters
 Parameter        Values                 Default  Meaning
 ===============  =====================  =======  ============================================
 ``MAX_ROW_LEN``  power of two, 8 to     512      Largest ``ROW_LEN``. The stencil's pixel
-                 2,048                           ring holds 2 x ``MAX_ROW_LEN`` + 64 pixels
+                 2,048                           ring holds 2 x ``MAX_ROW_LEN`` + 128 pixels
 ``MAX_PIXELS``   power of two, 2        16,384   Largest ``ROW_LEN`` x ``NUM_ROWS``, and the
                  ``MAX_ROW_LEN`` to              depth of the pixel table
                  65,536
@@ -336,11 +336,15 @@ keeps to this envelope.
 Throughput. With ``m_axis_tready`` low in at most 10% of cycles at random,
 ``s_axis_tready`` is high in every cycle and no view is lost, at ``MAX_ROW_LEN``. The
 output of a row leaves when the row below it arrives, and the last row of a view leaves
-at its trailer, at one beat a cycle. Output demand therefore runs at the full rate for at
-most a full-rate input run plus one row, 1,280 + 512 = 1,792 cycles, while the output
-drains 0.9 beats a cycle. The backlog grows by at most 0.1 x 1,792 = 180 beats, and about
-40 more with random stalls, which the 512-entry output buffer holds. Under longer output
-stalls ``s_axis_tready`` goes low and nothing is lost.
+at its trailer, at one beat a cycle. The headers and trailers of views that arrive while
+a row drains, and the outputs of views shorter than a row, follow it at one beat a
+cycle. At the end of a full-rate input run the block can therefore hold up to one row of
+beats that have not yet reached the output buffer, and it passes them on at one beat a
+cycle while the input delivers 0.8. Output demand runs at the full rate for at most the
+run plus the time to pay out that row, 1,280 + 512 / 0.2 = 3,840 cycles, while the output
+drains 0.9 beats a cycle. The backlog grows by at most 0.1 x 3,840 = 384 beats, and
+about 60 more with random stalls, which the 512-entry output buffer holds. Under longer
+output stalls ``s_axis_tready`` goes low and nothing is lost.
 
 Latency. Beats leave in input order, so a view's trailer beat also waits for every beat
 of an earlier view that is still inside the block. Let H be the number of output beats of
