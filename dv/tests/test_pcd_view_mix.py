@@ -76,7 +76,7 @@ def tiny_size(rng: np.random.Generator, row_len: int) -> int:
     draw = rng.random()
     if draw < 0.25:
         return 0
-    if draw < 0.5:
+    if draw < 0.5 or row_len <= 2:
         return 1
     return log_uniform(rng, 2, row_len - 1)
 
@@ -281,12 +281,16 @@ async def stream_view_mix(dut):
     """Random bursts of full views, views with a short last row, views of a few rows and runs of
     views shorter than a row, at the link's worst envelope with idle gaps between bursts, for
     the case in VHC_PCD_VIEW_MIX: every beat, view and counter checked, and s_axis_tready high
-    in every cycle."""
+    in every cycle. VHC_PCD_VIEW_MIX_BURSTS and VHC_PCD_VIEW_MIX_ROW_LENS (a comma list) change
+    the case's number of bursts and row lengths for a sweep over many seeds."""
     case = os.environ["VHC_PCD_VIEW_MIX"]
     variant = VARIANTS[case]
     bursts = int(os.environ.get("VHC_PCD_VIEW_MIX_BURSTS", variant["bursts"]))
+    row_lens = variant["row_lens"]
+    if "VHC_PCD_VIEW_MIX_ROW_LENS" in os.environ:
+        row_lens = tuple(int(part) for part in os.environ["VHC_PCD_VIEW_MIX_ROW_LENS"].split(","))
     env = await started(dut, link=LinkModel("worst", seed=named("link_0")))
-    sequence = draw_sequence(named("sequence"), variant["row_lens"], variant["ready"], bursts, env.max_pixels)
+    sequence = draw_sequence(named("sequence"), row_lens, variant["ready"], bursts, env.max_pixels)
     write_json(SEQUENCE_FILE, {"case": case, "seed": os.environ.get("VHC_SEED_NAME"), "bursts": sequence})
 
     # Load a random table set with bad pixels, so repairs meet the ends of short views, over
