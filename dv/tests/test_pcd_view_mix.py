@@ -162,18 +162,21 @@ def describe_sizes(sizes, row_len: int, num_rows: int) -> str:
 
 def run_context(env: PcdEnv, start: int, length: int) -> dict:
     """The views around a run of s_axis_tready low: those whose trailers came before the run,
-    back to the last view of a row or more, and the first views whose headers came after it."""
+    back to the last view of a row or more of the same geometry, and the first views whose
+    headers came after it."""
     views = [view for view in env.model.views if view.close_cycle is not None]
     before = [index for index, view in enumerate(views) if view.close_cycle < start]
     if not before:
         return {}
     last = before[-1]
+    shape = (views[last].row_len, views[last].num_rows)
     first = last
-    while first > 0 and views[first].pixels < views[first].row_len:
+    while first > 0 and views[first].pixels < shape[0]:
+        if (views[first - 1].row_len, views[first - 1].num_rows) != shape:
+            break
         first -= 1
     after = [index for index, view in enumerate(views) if view.header_cycle > start + length]
     stop = after[CONTEXT_AFTER - 1] if len(after) >= CONTEXT_AFTER else len(views) - 1
-    shape = (views[first].row_len, views[first].num_rows)
     return {
         "first_view": first,
         "views": [
@@ -232,10 +235,10 @@ def describe_run(env: PcdEnv, start: int, length: int, closes: list[int]) -> dic
     last = bisect.bisect_left(closes, start) - 1
     if last < 0:
         return {"start": start, "length": length}
-    big = last
-    while big > 0 and views[big].pixels < views[big].row_len:
-        big -= 1
     row_len = views[last].row_len
+    big = last
+    while big > 0 and views[big].pixels < row_len and views[big - 1].row_len == row_len:
+        big -= 1
     first = bisect.bisect_left(closes, start - RECENT_ROWS * row_len)
     stop = bisect.bisect_right(closes, start + length)
     return {
