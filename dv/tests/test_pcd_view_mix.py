@@ -285,7 +285,8 @@ async def stream_view_mix(dut):
     views shorter than a row, at the link's worst envelope with idle gaps between bursts, for
     the case in VHC_PCD_VIEW_MIX: every beat, view and counter checked, and s_axis_tready high
     in every cycle. VHC_PCD_VIEW_MIX_BURSTS and VHC_PCD_VIEW_MIX_ROW_LENS (a comma list) change
-    the case's number of bursts and row lengths for a sweep over many seeds."""
+    the case's number of bursts and row lengths for a sweep over many seeds, and
+    VHC_PCD_VIEW_MIX_SEQUENCE names a sequence file that a run wrote, to send its bursts again."""
     case = os.environ["VHC_PCD_VIEW_MIX"]
     variant = VARIANTS[case]
     bursts = int(os.environ.get("VHC_PCD_VIEW_MIX_BURSTS", variant["bursts"]))
@@ -293,7 +294,10 @@ async def stream_view_mix(dut):
     if "VHC_PCD_VIEW_MIX_ROW_LENS" in os.environ:
         row_lens = tuple(int(part) for part in os.environ["VHC_PCD_VIEW_MIX_ROW_LENS"].split(","))
     env = await started(dut, link=LinkModel("worst", seed=named("link_0")))
-    sequence = draw_sequence(named("sequence"), row_lens, variant["ready"], bursts, env.max_pixels)
+    if "VHC_PCD_VIEW_MIX_SEQUENCE" in os.environ:
+        sequence = json.loads(Path(os.environ["VHC_PCD_VIEW_MIX_SEQUENCE"]).read_text())["bursts"]
+    else:
+        sequence = draw_sequence(named("sequence"), row_lens, variant["ready"], bursts, env.max_pixels)
     write_json(SEQUENCE_FILE, {"case": case, "seed": os.environ.get("VHC_SEED_NAME"), "bursts": sequence})
 
     # Load a random table set with bad pixels, so repairs meet the ends of short views, over
