@@ -61,6 +61,7 @@ RUN_MIN = 64
 # Views listed around the longest s_axis_tready low run, and before every run
 CONTEXT_AFTER = 2
 RECENT_ROWS = 2
+RECENT_SPARE = 64
 RECENT_MAX = 40
 
 
@@ -229,8 +230,8 @@ class ReadyRuns:
 def describe_run(env: PcdEnv, start: int, length: int, closes: list[int]) -> dict:
     """A run of s_axis_tready low with the views before it: the last view of a row or more whose
     trailer came before the run, how many views shorter than a row followed it, and every view
-    whose trailer came from two rows before the run to its end, as (pixels, trailer cycle less
-    the run's first cycle)."""
+    whose trailer came from two rows and 64 cycles before the run to its end, as (pixels,
+    trailer cycle less the run's first cycle)."""
     views = env.model.views
     last = bisect.bisect_left(closes, start) - 1
     if last < 0:
@@ -239,7 +240,7 @@ def describe_run(env: PcdEnv, start: int, length: int, closes: list[int]) -> dic
     big = last
     while big > 0 and views[big].pixels < row_len and views[big - 1].row_len == row_len:
         big -= 1
-    first = bisect.bisect_left(closes, start - RECENT_ROWS * row_len)
+    first = bisect.bisect_left(closes, start - RECENT_ROWS * row_len - RECENT_SPARE)
     stop = bisect.bisect_right(closes, start + length)
     return {
         "start": start,
