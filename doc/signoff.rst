@@ -154,11 +154,11 @@ Target           What was run
                  on 179 endpoints with the ideal clock, mostly outputs against the
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make synth``   The photon-counting engine (``make synth BUILDS=pcd``) at its default
-(photon-         sizes with the current constraints and the pixel ring: setup met at WC
-counting)        with +215.6 ps before placement, 238,042 standard cells (25,339
-                 sequential) and 51 macros, 74,199 um^2. Hold at BC is -271.5 ps on 237
-                 endpoints with the ideal clock, before the layout's clock tree and hold
-                 repair.
+(photon-         sizes with the current constraints, the pixel ring and the RAM frame
+counting)        queue: setup met at WC with +163.8 ps before placement, 233,589
+                 standard cells (24,507 sequential) and 67 macros, 78,112 um^2. Hold at
+                 BC is -271.5 ps on 213 endpoints with the ideal clock, before the
+                 layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
                  top level is laid out with the units as macros. With the current
                  constraints and cell list, ``vhc_egress`` and ``vhc_badchan`` pass in
