@@ -14,11 +14,10 @@ Target               What the last run gave                                    S
 ===================  ========================================================  ==========================
 ``make lint``        Verilator ``-Wall`` and slang clean on SE, DE, the        passed
                      compressor and the photon-counting engine
-``make test``        1,042 tests passed, none failed and none marked as an     passed
-                     expected failure. The listed misses (drift with
-                     ``TRK_INTERVAL`` 3 and the photon-counting engine's
-                     input ready after four or more views shorter than a
-                     row) are asserted against their known-issue figures
+``make test``        1,063 tests passed, none failed and none marked as an     passed
+                     expected failure. The listed miss (drift with
+                     ``TRK_INTERVAL`` 3) is asserted against its
+                     known-issue figure
 ``make elab``        no latch, loop, undriven or multiply driven net in SE     passed
                      and DE at 4 and 512 converters, in the compressor with
                      ``MAX_ROW_LEN`` 256 and 4,095, and in the
@@ -26,25 +25,27 @@ Target               What the last run gave                                    S
 ``make coverage``    engine: 100% of 2,229 lines and 985 branches after 11     passed
                      exclusions. Compressor: 99.7% of 728 lines and 335
                      branches, no exclusion. Photon-counting engine: 100%
-                     of 994 lines and 99.8% of 441 branches, no exclusion.
+                     of 1,086 lines and 99.8% of 485 branches, no
+                     exclusion.
                      200 of 200 cover points hit, the compressor's checker
                      covers included, and 2 unreachable covers listed with
                      their reasons. The photon-counting engine's checker
                      covers are not counted yet
 ``make mutants``     53 mutants run, every one killed by its test; the other   passed
                      7 rows are proved equivalent or waived
-``make formal``      24 proof files, all passed: 20 unbounded (k-induction     passed
+``make formal``      25 proof files, all passed: 21 unbounded (k-induction     passed
                      or PDR), the compressor's sample ring unbounded by a
                      base case and a separate induction step, and the
                      photon-counting stencil's ownership, ring and order
                      bounded at depths 14, 16 and 12
 ===================  ========================================================  ==========================
 
-On a clean clone, ``bash .ci/run`` took 4,252 s (71 minutes) on 2 of the 8 cores of the
-development machine (``taskset``), with the other cores idle: 1,997 s of tests and 1,487 s
-of mutant runs. The whole of ``bash .ci/run`` also passed on a clean clone with all 8
-cores in 1,536 s (26 minutes): 658 s of tests, 386 s of mutant runs and about 7 minutes
-of proofs.
+On a clean clone, ``bash .ci/run`` passed in 2,338 s (39 minutes) on 2 of the 8 cores of
+the development machine (``taskset``), while the other six cores ran a second clean
+clone and, for part of the time, a simulation sweep: 1,193 s of tests and 789 s of mutant
+runs. The second clone ran the whole of ``bash .ci/run`` on the other 6 cores and passed
+in 1,027 s (17 minutes): 471 s of tests, 287 s of mutant runs and about 4 minutes of
+proofs.
 
 Proofs
 ------

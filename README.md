@@ -89,10 +89,10 @@ make lint test elab coverage mutants formal
 | `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` took about 71 minutes (4,252 s) on 2 of the 8 cores of
-the development machine (`taskset`), with the other cores idle: 33 minutes of tests and
-25 of mutant runs. On all 8 cores it passed in 26 minutes (1,536 s). The sign-off page
-gives both runs in detail.
+On a clean clone `bash .ci/run` passed in 39 minutes (2,338 s) on 2 of the 8 cores of
+the development machine (`taskset`), while the other cores were busy: 20 minutes of tests
+and 13 of mutant runs. On the other 6 cores it passed in 17 minutes (1,027 s). The
+sign-off page gives both runs in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
@@ -120,7 +120,7 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Spike rejection | 0.25 LSB rms | 0.021 (full-scale spikes), 0.023 (sub-saturation), 0.023 (prior 30 LSB off) LSB rms | `make test` (`test_capture.py`) |
 | Drift tracking | 0.5% slice gain step below 0.01% within 200 views | worst slice after 200 views with 4 LSB rms injection noise. With `TRK_INTERVAL` 1: 0.0011% (SE) and 0.0017% (DE) at 2 converters, 0.0017% with a stuck reference and outliers at 4 converters. With `TRK_INTERVAL` 3, missed: 0.0512% (SE) and 0.0515% (DE) at 2 converters, 0.0527% (SE) and 0.0526% (DE) at 512 converters (see known issues) | `make test` (`test_tracker.py`: `test_drift_interval_1_*`, `test_drift_stuck_and_outliers_*`, `test_drift_interval_3_*`). The 512-converter figures come from one run per build of the same case outside the suite |
 | AXI read wait of an active bank | within the bounds of the specification (1,047 cycles with the output always ready, 2,498 under any output stalls) | worst 1,031 cycles with the output ready, 2,364 (SE) and 2,343 (DE) with a full queue meeting a full-rate burst, at 512 converters | `make test` (`test_corner_cases.py`) |
-| Coverage | 90% of lines and branches, every cover point hit | 100% of 2,227 lines and 984 branches after 11 exclusions, all 39 cover points hit | `make coverage` |
+| Coverage | 90% of lines and branches, every cover point hit | 100% of 2,229 lines and 985 branches after 11 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
@@ -419,8 +419,8 @@ Features:
 | Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle at 512/16,384: over 33,026 beats at the worst envelope (output ready low in 10.0% of cycles); with views shorter than a row during last-row drains (up to 230 empty, 160 one-pixel or 60 five-pixel views in one drain, and random sizes), with drains that start with beats in the input FIFO, and in three random view mixes of 7,076 to 8,629 views at `ROW_LEN` 512, 511, 201 and 200, with the output always ready or low in 10% of cycles; and when a row of owed beats is paid out after a full-rate run (at most 431 beats accepted and not yet out at the end of the pay-out, which the 512-entry output FIFO and the pipeline hold) | `make test` (`test_pcd_stream.py`: `throughput`, `throughput_tiny_views`, `short_row_*`, `drain_with_backlog`, `many_views_*`, `backlog_payout`; `test_pcd_view_mix.py`) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 550 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 54 at `ROW_LEN` 16 (limit 80) over 35 views; can be missed when the header finds a backlog of earlier views' beats, which the specification adds to the bound (known issues) | `make test` (`test_pcd_stream.py`, latency) |
-| Coverage | 90% of lines and branches | 100% of 967 lines and 99.8% of 429 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
-| Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 8 proof files: unbounded for the repair unit, the output FIFO, both credit loops and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
+| Coverage | 90% of lines and branches | 100% of 1,086 lines and 99.8% of 485 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
+| Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 9 proof files: unbounded for the repair unit, the output FIFO, both credit loops, the stencil's frame queue and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +163.8 ps before placement, data pins only; 233,589 standard cells (24,507 sequential) and 67 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 54 fakeregfile_128x64, 3 fakeregfile_64x64), 78,112 um^2 | `make synth BUILDS=pcd` |
 
 The sign-off page lists each proof with its engine and depth.
