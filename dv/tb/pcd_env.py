@@ -142,6 +142,13 @@ class LinkModel:
         full = -(-(5 * self.delivered - self.level) // 4)
         self.next_cycle = max(self.next_cycle, full)
 
+    def delay(self, cycles: int) -> None:
+        """Move the schedule's history cycles later, as if every earlier beat had been sent that
+        much later, so that the envelope still holds for beats sent that late."""
+        self.next_cycle += cycles
+        if self.level is not None:
+            self.level -= 4 * cycles
+
     def schedule(self, count: int, start: int) -> np.ndarray:
         """Cycles from which each of the next count beats may be offered."""
         cycle = max(start, self.next_cycle)
@@ -315,6 +322,13 @@ class PcdSource:
         self.ready_low_longest = 0
         self.ready_low_longest_start = None
         self.ready_low_runs = []
+
+    def carry_stalls(self) -> None:
+        """With every queued beat accepted, move the link's history later by the stall cycles so
+        far and stop delaying later beats by them."""
+        assert not self.pending, "beats are still queued"
+        self.link.delay(self.shift)
+        self.shift = 0
 
     def ready_runs(self) -> list[tuple[int, int]]:
         """(first cycle, length) of every run of s_axis_tready low since watch_ready(), an

@@ -270,13 +270,7 @@ async def wait_link_idle(env: PcdEnv) -> None:
     """
     while env.source.pending:
         await ClockCycles(env.dut.clk, 16)
-    source = env.source
-    link = source.link
-    if source.shift:
-        link.next_cycle += source.shift
-        if link.level is not None:
-            link.level -= 4 * source.shift
-        source.shift = 0
+    env.source.carry_stalls()
     env.check()
 
 
