@@ -1,8 +1,9 @@
 # Vihren-CAL build targets
 
 PYTHON ?= python3
-BUILDS ?= se de
-CHECK_BUILDS ?= $(BUILDS) pc pcd
+BUILDS ?= se de pc pcd
+CHECK_BUILDS ?= se de pc pcd
+GL_BUILDS ?= $(filter se de pc,$(BUILDS))
 ELAB_NUM_CONV ?= 4 512
 ELAB_MAX_ROW_LEN ?= 256 4095
 TEST_JOBS ?= $(shell n=$$(nproc); if [ $$n -gt 6 ]; then n=6; fi; echo $$n)
@@ -57,7 +58,7 @@ pnr:
 	exit $$status
 
 gl:
-	$(PYTHON) dv/gl/run.py --builds $(BUILDS) --pnr-dir $(GL_PNR_DIR) --stage $(GL_STAGE) --num-conv $(GL_NUM_CONV) $(GL_ARGS)
+	$(PYTHON) dv/gl/run.py --builds $(GL_BUILDS) --pnr-dir $(GL_PNR_DIR) --stage $(GL_STAGE) --num-conv $(GL_NUM_CONV) $(GL_ARGS)
 
 clean:
 	rm -rf build/sim build/elab build/formal build/mutants build/synth build/gl build/venv build/pip-cache
