@@ -99,3 +99,12 @@ export DONT_USE_CELLS
 # 35.8 ps, on output ports. At 40 ps vhc_egress passes with +23.0 ps. The margin applies
 # to every endpoint, and 60 ps stopped clock tree synthesis at the resizer's buffer limit.
 export HOLD_SLACK_MARGIN ?= 40
+
+# Repair hold at the output ports 40 ps beyond that margin. The last hold repair times the
+# clock tree from global routing, and the extracted tree of the final layout came out up to
+# 51 ps faster, which only the outputs lose. The hook tightens the minimum output delays
+# for the repair alone and restores the sign-off values before anything is reported or
+# written.
+export VHC_OUTPUT_HOLD_REPAIR_MARGIN ?= 40
+export PRE_CTS_TCL = $(VHC_ROOT)/syn/output_hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/output_hold_repair.tcl

@@ -1,0 +1,67 @@
+# Output hold repair
+
+# Return the commands that set the output delays, as the timer would write them
+proc vhc_output_delays { } {
+  close [file tempfile sdc_file .sdc]
+  write_sdc -no_timestamp -digits 9 $sdc_file
+  set channel [open $sdc_file]
+  set text [read $channel]
+  close $channel
+  file delete $sdc_file
+
+  set commands {}
+  foreach line [split $text "\n"] {
+    if { [string match "set_output_delay *" $line] } {
+      lappend commands $line
+    }
+  }
+  return $commands
+}
+
+# Tighten the minimum output delays for the flow's hold repair alone, and restore them as
+# soon as the repair returns, so that every report and SDC of the stage keeps the sign-off
+# values. The flow's metrics, its reference SDC and the stage's own SDC are written after
+# the repair, which is why this wraps the repair rather than the whole stage.
+if { [info commands vhc_flow_repair_timing_helper] eq "" } {
+  rename repair_timing_helper vhc_flow_repair_timing_helper
+}
+
+proc repair_timing_helper { args } {
+  set margin $::env(VHC_OUTPUT_HOLD_REPAIR_MARGIN)
+  set sign_off [vhc_output_delays]
+
+  # Tighten every minimum output delay by the margin. With -add_delay the timer keeps the
+  # smaller of two minimum delays of one clock edge, so the restore below unsets it first.
+  set minimum_delays {}
+  foreach command $sign_off {
+    if { ![regexp {^set_output_delay (\S+) (.*)$} $command -> delay options] } {
+      error "output hold repair: cannot read '$command'"
+    }
+    if { [string match "* -max *" " $options "] } {
+      continue
+    }
+    if { [string match "*-reference_pin*" $options] } {
+      error "output hold repair: cannot restore '$command'"
+    }
+    regsub -all { -(add_delay|min)} " $options" {} options
+    lappend minimum_delays $command $options
+    uplevel #0 "set_output_delay [expr { $delay - $margin }] -min -add_delay$options"
+  }
+  puts "Repairing hold with [expr { [llength $minimum_delays] / 2 }] minimum output delays\
+    $margin ps stricter"
+
+  # Repair with the stricter delays
+  catch { uplevel 1 [list vhc_flow_repair_timing_helper {*}$args] } result return_options
+
+  # Restore the sign-off delays and check them
+  foreach {command options} $minimum_delays {
+    regsub -all { -(network|source)_latency_included} $options {} options
+    uplevel #0 "unset_output_delay -min$options"
+    uplevel #0 $command
+  }
+  if { [vhc_output_delays] ne $sign_off } {
+    error "output hold repair: the output delays differ from the sign-off values"
+  }
+  puts "Restored [llength $sign_off] output delays to the sign-off values"
+  return -options $return_options $result
+}

@@ -185,8 +185,11 @@ figures of the earlier files as history.
   35.8 ps, both on output ports. `HOLD_SLACK_MARGIN` is therefore 40 ps in
   `syn/config.mk`, which passed `vhc_egress` with +23.0 ps and 695 hold buffers (22.6%
   of its cells). It applies to every endpoint, and 60 ps stopped the clock tree stage of
-  `vhc_tracker` and of the compressor at the resizer's buffer limit. A repair aimed at
-  the output ports alone needs more than the flow's own variables.
+  `vhc_tracker` and of the compressor at the resizer's buffer limit. The output ports
+  are therefore repaired 40 ps beyond that margin (`VHC_OUTPUT_HOLD_REPAIR_MARGIN`) by
+  `syn/output_hold_repair.tcl`, which makes the minimum output delays stricter only while
+  the flow repairs hold at clock tree synthesis and global routing, and restores the
+  values of the constraints before the stage reports or writes anything.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
   utilization, whose clock sinks saw 244.1 to 490.5 ps at BC, and its final layout with
   the earlier files at 50% saw 295.5 to 410.7 ps. With the current files the tree of
