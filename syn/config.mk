@@ -86,6 +86,9 @@ endif
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT ?= 100
 
+# Move the clock pin next to its sinks once placement is done
+export POST_DETAIL_PLACE_TCL = $(VHC_ROOT)/syn/clock_pin.tcl
+
 # Keep DFFHQx4 out of synthesis. It is the only flop cell with a true Q output, so every
 # flop without reset maps to it, and the resizer cannot swap it for DFFHQNx1 and an
 # inverter later. The platform's own list is repeated, because it assigns the variable.
