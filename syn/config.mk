@@ -109,5 +109,6 @@ export HOLD_SLACK_MARGIN ?= 40
 # for the repair alone and restores the sign-off values before anything is reported or
 # written.
 export VHC_OUTPUT_HOLD_REPAIR_MARGIN ?= 40
-export PRE_CTS_TCL = $(VHC_ROOT)/syn/output_hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/output_hold_repair.tcl
+export VHC_HOLD_BUFFER_CELLS = */HB*_ASAP7_75t_R
+export PRE_CTS_TCL = $(VHC_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/hold_repair.tcl

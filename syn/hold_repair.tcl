@@ -1,4 +1,4 @@
-# Output hold repair
+# Hold repair
 
 # Return the commands that set the output delays, as the timer would write them
 proc vhc_output_delays { } {
@@ -18,6 +18,11 @@ proc vhc_output_delays { } {
   return $commands
 }
 
+# Let the flow's hold repair use the hold buffer cells (HB*), which the platform's
+# dont-use list excludes with every sub-x1 cell. One of them replaces two to four BUFx2
+# in a delay chain, and without them the repair of vhc_table_mgr reached the resizer's
+# buffer limit. They are excluded again after the repair, so no other step picks them.
+#
 # Tighten the minimum output delays for the flow's hold repair alone, and restore them as
 # soon as the repair returns, so that every report and SDC of the stage keeps the sign-off
 # values. The flow's metrics, its reference SDC and the stage's own SDC are written after
@@ -50,8 +55,11 @@ proc repair_timing_helper { args } {
   puts "Repairing hold with [expr { [llength $minimum_delays] / 2 }] minimum output delays\
     $margin ps stricter"
 
-  # Repair with the stricter delays
+  # Repair with the stricter delays and the platform's hold buffers
+  set hold_cells [get_lib_cells $::env(VHC_HOLD_BUFFER_CELLS)]
+  unset_dont_use $hold_cells
   catch { uplevel 1 [list vhc_flow_repair_timing_helper {*}$args] } result return_options
+  set_dont_use $hold_cells
 
   # Restore the sign-off delays and check them
   foreach {command options} $minimum_delays {

@@ -187,7 +187,7 @@ figures of the earlier files as history.
   of its cells). It applies to every endpoint, and 60 ps stopped the clock tree stage of
   `vhc_tracker` and of the compressor at the resizer's buffer limit. The output ports
   are therefore repaired 40 ps beyond that margin (`VHC_OUTPUT_HOLD_REPAIR_MARGIN`) by
-  `syn/output_hold_repair.tcl`, which makes the minimum output delays stricter only while
+  `syn/hold_repair.tcl`, which makes the minimum output delays stricter only while
   the flow repairs hold at clock tree synthesis and global routing, and restores the
   values of the constraints before the stage reports or writes anything.
 - The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
