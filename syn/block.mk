@@ -5,7 +5,8 @@ VHC_UNIT := $(patsubst vhc_%,%,$(DESIGN_NAME))
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Set what differs per unit
-# The table manager is nearly all macros, so it packs tighter, which also shortens its
-# clock tree
+# The table units are nearly all macros, so they pack tighter, which also shortens their
+# clock trees
 VHC_UTILIZATION_table_mgr = 50
+VHC_UTILIZATION_pcd_table = 50
 export CORE_UTILIZATION = $(or $(VHC_UTILIZATION_$(VHC_UNIT)),35)

@@ -11,6 +11,7 @@ VHC_FILE_LIST ?= $(VHC_ROOT)/rtl/vhc_$(VHC_BUILD).f
 VHC_UNITS = ingest correct badchan egress table_mgr capture tracker ctrl
 VHC_SET_UNITS = ingest correct table_mgr capture tracker ctrl
 VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
+VHC_PCD_UNITS = ingest pileup repair stencil matrix egress table ctrl
 
 # Select the design: block.mk sets a unit, otherwise the build's top level. With
 # VHC_HARDEN 1 the top level takes every unit as a hardened block.
@@ -22,11 +23,26 @@ ifeq ($(VHC_BUILD),pc)
 # The projection compressor has its own top and no converter count
 export DESIGN_NAME = vhc_pc_top
 else ifeq ($(VHC_BUILD),pcd)
-# The photon-counting engine has its own top, sized by its row and pixel limits
+# The photon-counting engine has its own top and units, sized by its row and pixel limits
 VHC_MAX_ROW_LEN ?= 512
 VHC_MAX_PIXELS ?= 16384
+ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_pcd_top
 export VERILOG_TOP_PARAMS = MAX_ROW_LEN $(VHC_MAX_ROW_LEN) MAX_PIXELS $(VHC_MAX_PIXELS)
+ifeq ($(VHC_HARDEN),1)
+export BLOCKS = $(addprefix vhc_pcd_,$(VHC_PCD_UNITS))
+endif
+else
+# Give each unit the sizes that the top level passes it
+VHC_SIZES_pcd_ingest = MAX_ROW_LEN $(VHC_MAX_ROW_LEN) MAX_PIXELS $(VHC_MAX_PIXELS)
+VHC_SIZES_pcd_stencil = MAX_ROW_LEN $(VHC_MAX_ROW_LEN)
+VHC_SIZES_pcd_table = MAX_PIXELS $(VHC_MAX_PIXELS)
+VHC_SIZES_pcd_ctrl = MAX_ROW_LEN $(VHC_MAX_ROW_LEN) MAX_PIXELS $(VHC_MAX_PIXELS)
+export DESIGN_NAME = vhc_$(VHC_UNIT)
+ifneq ($(VHC_SIZES_$(VHC_UNIT)),)
+export VERILOG_TOP_PARAMS = $(VHC_SIZES_$(VHC_UNIT))
+endif
+endif
 else ifeq ($(strip $(VHC_UNIT)),)
 export DESIGN_NAME = vhc_$(VHC_BUILD)
 export VERILOG_TOP_PARAMS = NUM_CONV $(VHC_NUM_CONV)

@@ -142,7 +142,7 @@ def main() -> int:
     parser.add_argument("--clock-report", type=Path, required=True)
     parser.add_argument("--design", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--num-conv", required=True)
+    parser.add_argument("--sizes", required=True, help="size parameters as text, or none")
     args = parser.parse_args()
 
     try:
@@ -157,10 +157,10 @@ def main() -> int:
 
     # The flow's standard cell count leaves out fill cells but includes tap cells
     logic_cells = int(finish["std_cells"] - finish["tap_cells"])
-    if args.num_conv == "none":
+    if args.sizes == "none":
         print(f"Layout of {args.design} ({args.build.upper()} build)")
     else:
-        print(f"Layout of {args.design} ({args.build.upper()} build, NUM_CONV {args.num_conv})")
+        print(f"Layout of {args.design} ({args.build.upper()} build, {args.sizes})")
     print(f"  standard cells            {int(finish['std_cells']):>10} "
           f"({logic_cells} without tap cells, {int(finish['sequential'])} sequential, "
           f"{int(finish['fill_cells'])} fill cells besides)")

@@ -1,15 +1,15 @@
 #!/usr/bin/env bash
-# Lay out one build: the calibration engine from hardened units, the projection compressor
-# whole
+# Lay out one build: the calibration and photon-counting engines from hardened units, the
+# projection compressor whole
 set -euo pipefail
 
 if [ $# -lt 1 ]; then
-  echo "usage: $0 se|de|pc [unit ... | top ...] [flow variable=value ...]" >&2
+  echo "usage: $0 se|de|pc|pcd [unit ... | top ...] [flow variable=value ...]" >&2
   exit 1
 fi
 build=$1
 shift
-if [[ ! $build =~ ^(se|de|pc)$ ]]; then
+if [[ ! $build =~ ^(se|de|pc|pcd)$ ]]; then
   echo "run_pnr: unknown build '$build'" >&2
   exit 1
 fi
@@ -18,6 +18,11 @@ fi
 # takes them from SE
 se_units=(capture correct table_mgr ingest tracker ctrl badchan egress)
 shared_units=(badchan egress)
+pcd_units=(matrix pileup stencil egress table ctrl repair ingest)
+units=("${se_units[@]}")
+if [ "$build" = pcd ]; then
+  units=("${pcd_units[@]}")
+fi
 
 steps=()
 flow_args=()
@@ -32,7 +37,7 @@ for arg in "$@"; do
   fi
 done
 if [ ${#steps[@]} -eq 0 ]; then
-  steps=("${se_units[@]}" top)
+  steps=("${units[@]}" top)
   # The compressor is small enough to lay out in one flat run
   if [ "$build" = pc ]; then
     steps=(top)
@@ -41,13 +46,28 @@ fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 num_conv=${VHC_PNR_NUM_CONV:-16}
+# Reduce the photon-counting engine to 64-pixel rows and 512 pixels, the smallest table whose
+# pixel banks are still macros
+max_row_len=${VHC_PNR_MAX_ROW_LEN:-64}
+max_pixels=${VHC_PNR_MAX_PIXELS:-512}
 # With VHC_PNR_RESUME=1 an interrupted design continues from its last finished stage
 resume=${VHC_PNR_RESUME:-0}
 work=$root/build/pnr/$build
 top=vhc_$build
+unit_prefix=vhc_
+size_args=(VHC_NUM_CONV="$num_conv")
+sizes="NUM_CONV $num_conv"
 if [ "$build" = pc ]; then
   top=vhc_pc_top
-  num_conv=none
+  size_args=()
+  sizes=none
+fi
+# Size the photon-counting engine by its row and pixel limits
+if [ "$build" = pcd ]; then
+  top=vhc_pcd_top
+  unit_prefix=vhc_pcd_
+  size_args=(VHC_MAX_ROW_LEN="$max_row_len" VHC_MAX_PIXELS="$max_pixels")
+  sizes="MAX_ROW_LEN $max_row_len, MAX_PIXELS $max_pixels"
 fi
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -59,7 +79,7 @@ fi
 export TMPDIR=/tmp
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  VHC_BUILD="$build" VHC_NUM_CONV="$num_conv" VHC_HARDEN=1 "${flow_args[@]}")
+  VHC_BUILD="$build" "${size_args[@]}" VHC_HARDEN=1 "${flow_args[@]}")
 
 # Run a report script of this project on a finished design
 run_script() {
@@ -91,7 +111,7 @@ report() {
     --clock-report "$summary/$nickname.clock.txt" \
     --design "$design" \
     --build "$build" \
-    --num-conv "$num_conv" | tee "$summary/$nickname.txt"
+    --sizes "$sizes" | tee "$summary/$nickname.txt"
 }
 
 # Start a design from nothing, unless it resumes
@@ -120,9 +140,9 @@ for step in "${steps[@]}"; do
     continue
   fi
 
-  design=vhc_$step
+  design=$unit_prefix$step
   nickname=${top}_$design
-  if [ "$build" = pc ] || [[ ! " ${se_units[*]} " =~ " $step " ]]; then
+  if [ "$build" = pc ] || [[ ! " ${units[*]} " =~ " $step " ]]; then
     echo "run_pnr: unknown unit '$step'" >&2
     exit 1
   fi
