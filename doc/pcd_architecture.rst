@@ -150,6 +150,15 @@ and asserts that every read finds the pixel it needs, that no RAM sees two reads
 writes in one cycle, that at most two first pixel registers wait to be read, and the
 bound on the items not yet issued while credit B has not run out.
 
+Matrix
+------
+
+The matrix selects the view's coefficients, registers them with C' and the neighbour sums,
+and passes each output threshold's row of M and K to its own ``vhc_pcd_matrix_row``, which
+multiplies, adds, rounds and saturates in stages s2 to s7. Every port of the row module is
+a register, so the layout hardens it once and places it four times, and the matrix only
+ORs the rows' clip bits into the item's clipped flag and the clip event.
+
 Credits
 -------
 

@@ -12,6 +12,7 @@ rtl/vhc_pcd_stencil_pkg.sv
 rtl/vhc_pcd_stencil_window.sv
 rtl/vhc_pcd_stencil_frame_queue.sv
 rtl/vhc_pcd_stencil.sv
+rtl/vhc_pcd_matrix_row.sv
 rtl/vhc_pcd_matrix.sv
 rtl/vhc_pcd_egress.sv
 rtl/vhc_pcd_table_port.sv

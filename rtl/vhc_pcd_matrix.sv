@@ -19,26 +19,6 @@ module vhc_pcd_matrix
   localparam int unsigned PRODUCT_STAGE = 3;
   localparam int unsigned LATENCY = 7;
 
-  // Split each count into two slices, so each partial product is about a 16x16 multiply
-  localparam int unsigned MUL_PARTS = 2;
-
-  // Widths of the adder tree, each one bit wider than its operands
-  localparam int unsigned CP_PRODUCT_W = PCD_COEF_W + PCD_CP_W;
-  localparam int unsigned SUM_PRODUCT_W = PCD_COEF_W + PCD_SUM_W;
-  localparam int unsigned CP_PAIR_W = CP_PRODUCT_W + 1;
-  localparam int unsigned SUM_PAIR_W = SUM_PRODUCT_W + 1;
-  localparam int unsigned CP_TOTAL_W = CP_PAIR_W + 1;
-  localparam int unsigned SUM_TOTAL_W = SUM_PAIR_W + 1;
-  localparam int unsigned ACC_W = PCD_ACC_W;
-  localparam int unsigned HALF_W = ACC_W - PCD_Y_SHIFT + 1;
-  localparam int unsigned ROUNDED_W = HALF_W - 1;
-  localparam logic signed [PCD_Y_W-1:0] Y_MAX = {1'b0, {(PCD_Y_W - 1) {1'b1}}};
-  localparam logic signed [PCD_Y_W-1:0] Y_MIN = {1'b1, {(PCD_Y_W - 1) {1'b0}}};
-
-  if (SUM_TOTAL_W + 1 > ACC_W) begin : g_width_check
-    $error("vhc_pcd_matrix: accumulator too narrow for the adder tree");
-  end
-
   // Fields that pass the arithmetic unchanged
   typedef struct packed {
     pcd_context_t           view;
@@ -46,9 +26,6 @@ module vhc_pcd_matrix
     logic [PCD_COUNT_W-1:0] raw_count;
     logic [PCD_IN_W-1:0]    data;
   } pass_t;
-
-  typedef logic signed [CP_PRODUCT_W-1:0] cp_product_t;
-  typedef logic signed [SUM_PRODUCT_W-1:0] sum_product_t;
 
   logic pixel_in;
   pcd_coef_set_t coefs_in;
@@ -64,27 +41,9 @@ module vhc_pcd_matrix
   pcd_cp_t cp_s1;
   pcd_sum_t sum_s1;
 
-  // Stage s3: products
-  logic [PCD_THRESHOLDS-1:0][PCD_THRESHOLDS-1:0] cp_product_valid_s3;
-  logic [PCD_THRESHOLDS-1:0][PCD_THRESHOLDS-1:0] sum_product_valid_s3;
-  cp_product_t cp_product_s3[PCD_THRESHOLDS][PCD_THRESHOLDS];
-  sum_product_t sum_product_s3[PCD_THRESHOLDS][PCD_THRESHOLDS];
-  logic products_valid_s3;
-
-  // Stages s4 to s6: adder tree
-  logic signed [CP_PAIR_W-1:0] cp_pair_s4[PCD_THRESHOLDS][2];
-  logic signed [SUM_PAIR_W-1:0] sum_pair_s4[PCD_THRESHOLDS][2];
-  logic signed [CP_TOTAL_W-1:0] cp_total_s5[PCD_THRESHOLDS];
-  logic signed [SUM_TOTAL_W-1:0] sum_total_s5[PCD_THRESHOLDS];
-  logic signed [ACC_W-1:0] acc_s6[PCD_THRESHOLDS];
-
-  // Stage s7: rounding and saturation of the s6 sum, then outputs
-  logic signed [HALF_W-1:0] half_s6[PCD_THRESHOLDS];
-  logic signed [ROUNDED_W-1:0] rounded_s6[PCD_THRESHOLDS];
-  logic [PCD_THRESHOLDS-1:0] clip_high_s6;
-  logic [PCD_THRESHOLDS-1:0] clip_low_s6;
-  pcd_y_t y_s6;
-  pcd_y_t y_s7;
+  // Stage s7: rows' results
+  pcd_y_t row_matrix_y_s7;
+  logic [PCD_THRESHOLDS-1:0] row_matrix_clip_s7;
   logic clipped_s7;
 
   // Pick the view's coefficients
@@ -142,96 +101,27 @@ module vhc_pcd_matrix
     end
   end
 
-  // Multiply coefficients by counts and neighbour sums
+  // Compute one row of M C' - K S per threshold
   for (genvar b = 0; b < PCD_THRESHOLDS; b++) begin : g_row
-    for (genvar i = 0; i < PCD_THRESHOLDS; i++) begin : g_column
-      vhc_mul2 #(
-          .A_W     (PCD_COEF_W),
-          .B_W     (PCD_CP_W),
-          .A_SIGNED(1'b1),
-          .PARTS   (MUL_PARTS)
-      ) u_cp_mul (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (pixel_valid_pipe[OPERAND_STAGE]),
-          .a        (coefs_s1.m[b][i]),
-          .b        (cp_s1[i]),
-          .out_valid(cp_product_valid_s3[b][i]),
-          .product  (cp_product_s3[b][i])
-      );
-
-      vhc_mul2 #(
-          .A_W     (PCD_COEF_W),
-          .B_W     (PCD_SUM_W),
-          .A_SIGNED(1'b1),
-          .PARTS   (MUL_PARTS)
-      ) u_sum_mul (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (pixel_valid_pipe[OPERAND_STAGE]),
-          .a        (coefs_s1.k[b][i]),
-          .b        (sum_s1[i]),
-          .out_valid(sum_product_valid_s3[b][i]),
-          .product  (sum_product_s3[b][i])
-      );
-    end
+    vhc_pcd_matrix_row u_row (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .matrix_row_pixel_valid_s1(pixel_valid_pipe[OPERAND_STAGE]),
+        .matrix_row_m_s1          (coefs_s1.m[b]),
+        .matrix_row_k_s1          (coefs_s1.k[b]),
+        .matrix_row_cp_s1         (cp_s1),
+        .matrix_row_sum_s1        (sum_s1),
+        .matrix_row_pixel_valid_s4(pixel_valid_pipe[PRODUCT_STAGE+1]),
+        .matrix_row_pixel_valid_s5(pixel_valid_pipe[PRODUCT_STAGE+2]),
+        .matrix_row_item_valid_s6 (item_valid_pipe[LATENCY-1]),
+        .matrix_row_pixel_valid_s6(pixel_valid_pipe[LATENCY-1]),
+        .row_matrix_y_s7          (row_matrix_y_s7[b]),
+        .row_matrix_clip_s7       (row_matrix_clip_s7[b])
+    );
   end
 
-  assign products_valid_s3 = (&cp_product_valid_s3) && (&sum_product_valid_s3);
-
-  // Add product pairs
-  for (genvar b = 0; b < PCD_THRESHOLDS; b++) begin : g_tree
-    always_ff @(posedge clk) begin
-      if (products_valid_s3) begin
-        cp_pair_s4[b][0]  <= CP_PAIR_W'(cp_product_s3[b][0]) + CP_PAIR_W'(cp_product_s3[b][1]);
-        cp_pair_s4[b][1]  <= CP_PAIR_W'(cp_product_s3[b][2]) + CP_PAIR_W'(cp_product_s3[b][3]);
-        sum_pair_s4[b][0] <= SUM_PAIR_W'(sum_product_s3[b][0]) + SUM_PAIR_W'(sum_product_s3[b][1]);
-        sum_pair_s4[b][1] <= SUM_PAIR_W'(sum_product_s3[b][2]) + SUM_PAIR_W'(sum_product_s3[b][3]);
-      end
-    end
-
-    // Add pair sums
-    always_ff @(posedge clk) begin
-      if (pixel_valid_pipe[PRODUCT_STAGE+1]) begin
-        cp_total_s5[b]  <= CP_TOTAL_W'(cp_pair_s4[b][0]) + CP_TOTAL_W'(cp_pair_s4[b][1]);
-        sum_total_s5[b] <= SUM_TOTAL_W'(sum_pair_s4[b][0]) + SUM_TOTAL_W'(sum_pair_s4[b][1]);
-      end
-    end
-
-    // Subtract neighbour terms
-    always_ff @(posedge clk) begin
-      if (pixel_valid_pipe[PRODUCT_STAGE+2]) begin
-        acc_s6[b] <= ACC_W'(cp_total_s5[b]) - ACC_W'(sum_total_s5[b]);
-      end
-    end
-
-    // Round half up and saturate
-    // Adding 2^20 and shifting by 21 equals adding 1 to the value shifted by 20 and halving
-    // it, which leaves an increment of the upper bits in this stage instead of a full add.
-    assign half_s6[b] = acc_s6[b][ACC_W-1:PCD_Y_SHIFT-1] + HALF_W'(1);
-    assign rounded_s6[b] = half_s6[b][HALF_W-1:1];
-    assign clip_high_s6[b] = !rounded_s6[b][ROUNDED_W-1] && (rounded_s6[b][ROUNDED_W-2:PCD_Y_W-1] != '0);
-    assign clip_low_s6[b] = rounded_s6[b][ROUNDED_W-1] && (rounded_s6[b][ROUNDED_W-2:PCD_Y_W-1] != '1);
-
-    always_comb begin
-      if (clip_high_s6[b]) begin
-        y_s6[b] = Y_MAX;
-      end else if (clip_low_s6[b]) begin
-        y_s6[b] = Y_MIN;
-      end else begin
-        y_s6[b] = rounded_s6[b][PCD_Y_W-1:0];
-      end
-    end
-  end
-
-  // Register outputs
-  // Headers and trailers leave with zero counts and no clip flag.
-  always_ff @(posedge clk) begin
-    if (item_valid_pipe[LATENCY-1]) begin
-      y_s7       <= pixel_valid_pipe[LATENCY-1] ? y_s6 : '0;
-      clipped_s7 <= pixel_valid_pipe[LATENCY-1] && ((clip_high_s6 | clip_low_s6) != '0);
-    end
-  end
+  // Merge row clips
+  assign clipped_s7 = row_matrix_clip_s7 != '0;
 
   assign matrix_egress_valid = item_valid_pipe[LATENCY];
 
@@ -241,7 +131,7 @@ module vhc_pcd_matrix
     matrix_egress_item.flags = pass_pipe[LATENCY].flags;
     matrix_egress_item.flags[PCD_FLAG_CLIPPED] = clipped_s7;
     matrix_egress_item.raw_count = pass_pipe[LATENCY].raw_count;
-    matrix_egress_item.y = y_s7;
+    matrix_egress_item.y = row_matrix_y_s7;
     matrix_egress_item.data = pass_pipe[LATENCY].data;
   end
 

@@ -14,7 +14,7 @@ MODULE = Path(__file__).stem
 MATRIX = SimConfig(
     name="unit_pcd_matrix",
     top="vhc_pcd_matrix",
-    rtl_files=("vhc_pcd_pkg.sv", "vhc_mul2.sv", "vhc_pcd_matrix.sv"),
+    rtl_files=("vhc_pcd_pkg.sv", "vhc_mul2.sv", "vhc_pcd_matrix_row.sv", "vhc_pcd_matrix.sv"),
     checkers=("vhc_pcd_matrix_chk.sv", "vhc_pcd_bind_matrix.sv"),
 )
 
