@@ -11,7 +11,10 @@ VHC_FILE_LIST ?= $(VHC_ROOT)/rtl/vhc_$(VHC_BUILD).f
 VHC_UNITS = ingest correct badchan egress table_mgr capture tracker ctrl
 VHC_SET_UNITS = ingest correct table_mgr capture tracker ctrl
 VHC_NUM_SETS = $(if $(filter de,$(VHC_BUILD)),2,1)
-VHC_PCD_UNITS = ingest pileup repair stencil matrix egress table ctrl
+# Harden the matrix's row module once and place it four times, because the whole matrix is
+# too large for one block. The matrix's coefficient selection, operand and valid registers
+# and pass-through pipeline join the top level.
+VHC_PCD_UNITS = ingest pileup repair stencil matrix_row egress table ctrl
 
 # Select the design: block.mk sets a unit, otherwise the build's top level. With
 # VHC_HARDEN 1 the top level takes every unit as a hardened block.

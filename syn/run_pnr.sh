@@ -18,7 +18,7 @@ fi
 # takes them from SE
 se_units=(capture correct table_mgr ingest tracker ctrl badchan egress)
 shared_units=(badchan egress)
-pcd_units=(matrix pileup stencil egress table ctrl repair ingest)
+pcd_units=(matrix_row pileup stencil egress table ctrl repair ingest)
 units=("${se_units[@]}")
 if [ "$build" = pcd ]; then
   units=("${pcd_units[@]}")

@@ -86,7 +86,7 @@ make lint test elab coverage mutants formal
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
 | `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor, and `make synth BUILDS=pcd` for the photon-counting engine at its default sizes. Not part of CI. |
-| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `make pnr BUILDS=pcd` hardens the eight units of the photon-counting engine at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with the units as macros. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
+| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `make pnr BUILDS=pcd` hardens seven units of the photon-counting engine and the matrix's row module at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with them as macros, the row block four times. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
 On a clean clone `bash .ci/run` passed in 39 minutes (2,338 s) on 2 of the 8 cores of
@@ -412,12 +412,16 @@ Features:
   and one level interrupt.
 
 The block is about 233,000 standard cells at its default sizes, too large for one flat
-layout here, so `make pnr BUILDS=pcd` lays it out as it does the calibration engine. Each
-of the eight units that `vhc_pcd_top` instantiates is hardened as a block of the flow's
-hierarchical mode, with its abstract and timing models at WC and BC, and `vhc_pcd_top` is
-then laid out with the units as macros and its reset synchronizer as standard cells. The
-units share `syn/block.mk`, and every design uses `syn/constraints.sdc`. Each unit gets the
-sizes that the top level passes it.
+layout here, so `make pnr BUILDS=pcd` lays it out as it does the calibration engine. Seven
+of the eight units that `vhc_pcd_top` instantiates are hardened as blocks of the flow's
+hierarchical mode, with their abstract and timing models at WC and BC. The matrix is about
+131,000 standard cells after synthesis at every size, because its 32 multipliers do not
+depend on `MAX_ROW_LEN` or `MAX_PIXELS`, so its row module `vhc_pcd_matrix_row` (31,701
+cells after synthesis) is hardened instead and placed four times. `vhc_pcd_top` is then
+laid out with these blocks as macros, and with its reset synchronizer and the matrix's
+coefficient selection, operand registers and pipelines as standard cells. The blocks share
+`syn/block.mk`, and every design uses `syn/constraints.sdc`. Each unit gets the sizes that
+the top level passes it.
 
 The layout runs at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512, which keeps every memory a
 macro. Below 512 pixels each pixel bank of the table (256 words of 26 bits at 512 pixels)
@@ -464,11 +468,6 @@ The sign-off page lists each proof with its engine and depth.
   write from the forwarded request. A held-write option in the port would remove this.
 - Each entry of the stencil's pixel ring is 148 bits, three macro lanes, because a
   pixel's flags and raw C0 are stored with its C'.
-- `vhc_pcd_matrix` alone is 131,388 standard cells after synthesis, at every size,
-  because its 32 multipliers do not depend on `MAX_ROW_LEN` or `MAX_PIXELS`. That is
-  three times the flat layout of the projection compressor (43,713 cells without tap
-  cells), the largest design laid out here so far, and its layout has not been tried.
-  Hardening it in smaller blocks needs the matrix split into several modules in the RTL.
 - Mutants, layout and the gate-level run of the block have not been done, and its
   checkers' cover properties are not yet counted by `make coverage`.
 - The stencil's ownership, ring and order proofs are bounded (depths 14, 16 and 12) and
