@@ -13,3 +13,9 @@ VHC_UTILIZATION_pcd_table = 50
 # overflowed after hold repair
 VHC_UTILIZATION_ctrl = 20
 export CORE_UTILIZATION = $(or $(VHC_UTILIZATION_$(VHC_UNIT)),35)
+
+# Bring the register block's clock tree, about 110 ps deep at BC, closer to the neighbour
+# insertion delay of the constraints. Its 400-odd outputs otherwise need hold chains that
+# put the reset paths to them 309 ps over the cycle at WC.
+VHC_CLOCK_DELAY_ctrl = 200
+export VHC_CLOCK_DELAY_TARGET = $(or $(VHC_CLOCK_DELAY_$(VHC_UNIT)),0)

@@ -32,6 +32,14 @@ if { [info commands vhc_flow_repair_timing_helper] eq "" } {
 }
 
 proc repair_timing_helper { args } {
+  # Delay the clock tree first where the unit asks for it, once, after the tree is built
+  if { [info exists ::vhc_clock_delay_pending] } {
+    unset ::vhc_clock_delay_pending
+    if { $::env(VHC_CLOCK_DELAY_TARGET) > 0 } {
+      vhc_add_clock_delay $::env(VHC_CLOCK_DELAY_TARGET) $::env(VHC_CLOCK_DELAY_CELL)
+    }
+  }
+
   set margin $::env(VHC_OUTPUT_HOLD_REPAIR_MARGIN)
   set sign_off [vhc_output_delays]
 
