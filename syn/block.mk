@@ -5,9 +5,9 @@ VHC_UNIT := $(patsubst vhc_%,%,$(DESIGN_NAME))
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Set what differs per unit
-# The table units are nearly all macros, so they pack tighter, which also shortens their
-# clock trees
-VHC_UTILIZATION_table_mgr = 50
+# The table units are nearly all macros, so they pack tighter. At 50% the wide table buses
+# of vhc_table_mgr overflowed global routing beside its slice memories, so it takes 40%.
+VHC_UTILIZATION_table_mgr = 40
 VHC_UTILIZATION_pcd_table = 50
 # The register block's hold buffers crowd its output pins, and at 35% global routing
 # overflowed after hold repair
