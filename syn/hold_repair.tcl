@@ -63,10 +63,15 @@ proc repair_timing_helper { args } {
   puts "Repairing hold with [expr { [llength $minimum_delays] / 2 }] minimum output delays\
     $margin ps stricter"
 
-  # Repair with the stricter delays and the platform's hold buffers
+  # Repair with the stricter delays, the platform's hold buffers and the clear arcs. With
+  # the preset and clear arcs on, setup repair also sizes the reset tree for the reset
+  # paths to the outputs, and hold repair keeps its chains off those paths where they would
+  # break the one-cycle reset check of the layout report.
   set hold_cells [get_lib_cells $::env(VHC_HOLD_BUFFER_CELLS)]
   unset_dont_use $hold_cells
+  sta::set_preset_clr_arcs_enabled 1
   catch { uplevel 1 [list vhc_flow_repair_timing_helper {*}$args] } result return_options
+  sta::set_preset_clr_arcs_enabled 0
   set_dont_use $hold_cells
 
   # Restore the sign-off delays and check them
