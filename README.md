@@ -85,8 +85,8 @@ make lint test elab coverage mutants formal
 | `make mutants` | Applies each planted fault of `dv/mutants.tsv` to a copy of `rtl/` and runs the test named in its row, for the units listed in `dv/mutants_enabled.txt`. These are deliberate test bugs, never switches in the design. Only a failing test or the testbench's cycle watchdog counts as a kill. |
 | `make formal` | Runs every SymbiYosys proof under `dv/formal/` and fails on any proof that is not proved. |
 | `make mutant-proofs` | Runs the eqy proofs of the mutants marked equivalent (M001, M012, M025 and M059). Not part of CI. |
-| `make synth` | The OpenROAD flow synthesizes both builds at 512 converters with the table memories as ASAP7 fakeram macros, then times the netlist, setup at the slow corner (WC) and hold at the fast corner (BC). `make synth BUILDS=pc` does the same for the compressor, and `make synth BUILDS=pcd` for the photon-counting engine at its default sizes. Not part of CI. |
-| `make pnr` | Hardens every unit of both builds at 16 converters as a block of the flow's hierarchical mode, then lays out `vhc_se` and `vhc_de` with the units as macros, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. `make pnr BUILDS=pc` lays out the compressor whole, in one flat run. `make pnr BUILDS=pcd` hardens seven units of the photon-counting engine and the matrix's row module at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with them as macros, the row block four times. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. Not part of CI. |
+| `make synth` | The OpenROAD flow synthesizes every block at full size, one after the other: both engine builds at 512 converters with the table memories as ASAP7 fakeram macros, the compressor, and the photon-counting engine at its default sizes. It then times each netlist, setup at the slow corner (WC) and hold at the fast corner (BC), and fails on negative setup slack. `BUILDS` selects fewer (`se de pc pcd` by default). Not part of CI. |
+| `make pnr` | Lays out every block in the order of `BUILDS`, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. It hardens every unit of both engine builds at 16 converters as a block of the flow's hierarchical mode and then lays out `vhc_se` and `vhc_de` with the units as macros. It lays out the compressor whole, in one flat run. It hardens seven units of the photon-counting engine and the matrix's row module at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with them as macros, the row block four times. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. A design fails on any router DRC violation or unrouted net, on negative setup, hold or reset path slack at WC or BC, or when a figure is missing, and `make pnr` fails when any design fails. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
 On a clean clone `bash .ci/run` passed in 39 minutes (2,338 s) on 2 of the 8 cores of
@@ -105,6 +105,23 @@ per unit, and every design uses the same SDC. DE hardens the units that change w
 set count and takes `vhc_badchan` and `vhc_egress` from SE. At 16 converters every table
 memory is still a fakeram macro. `make gl` simulates the top level's routed netlist with
 the units' final netlists in place of the blocks.
+
+Four settings of the flow serve every design. After placement the clock pin is moved to
+the free track on the die edge nearest the centre of the clock sinks (`syn/clock_pin.tcl`).
+The pin placer had put it in a corner of `vhc_table_mgr`, where the wire to the tree root
+added about 200 ps of insertion delay. The flow's hold repair (`syn/hold_repair.tcl`) may
+use the platform's hold buffer cells, which its don't-use list otherwise excludes. It
+repairs the output ports 40 ps beyond the flow's 40 ps hold margin, because the extracted
+clock tree of a final layout comes out up to 51 ps faster than the estimate of the last
+repair. It also times the paths through the preset and clear arcs, so that setup repair
+sizes the reset tree for the reset paths that the layout report checks, and hold repair
+keeps its chains within them. The output delays of the constraints are restored after
+each repair, so every report and SDC of a stage keeps them. `syn/block.mk` sets what
+differs per unit: 40% utilization for `vhc_table_mgr` and 20% for `vhc_ctrl`, whose hold
+buffers overflowed global routing at 50% and 35%, and a chain of buffers at the clock pin of
+`vhc_ctrl` that brings its clock tree to about 200 ps at BC (`syn/clock_delay.tcl`). Its
+tree is otherwise about 110 ps deep, so every one of its 433 outputs needs a hold chain
+against the 240 ps insertion delay that the constraints give a neighbour.
 
 The RTL file lists are `rtl/vhc_se.f` and `rtl/vhc_de.f`, and `rtl/chk.f` lists the
 checker modules and their bind files. `NUM_CONV` sets the number of converters (512 in
