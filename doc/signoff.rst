@@ -25,7 +25,7 @@ Target               What the last run gave                                    S
 ``make coverage``    engine: 100% of 2,229 lines and 985 branches after 11     passed
                      exclusions. Compressor: 99.7% of 728 lines and 335
                      branches, no exclusion. Photon-counting engine: 100%
-                     of 1,086 lines and 99.8% of 485 branches, no
+                     of 1,085 lines and 99.8% of 485 branches, no
                      exclusion.
                      200 of 200 cover points hit, the compressor's checker
                      covers included, and 2 unreachable covers listed with
@@ -155,30 +155,29 @@ Target           What was run
                  on 179 endpoints with the ideal clock, mostly outputs against the
                  -240 ps minimum delay, before the layout's clock tree and hold repair.
 ``make synth``   The photon-counting engine (``make synth BUILDS=pcd``) at its default
-(photon-         sizes with the current constraints, the pixel ring and the RAM frame
-counting)        queue: setup met at WC with +163.8 ps before placement, 233,589
-                 standard cells (24,507 sequential) and 67 macros, 78,112 um^2. Hold at
-                 BC is -271.5 ps on 213 endpoints with the ideal clock, before the
+(photon-         sizes with the current constraints and the matrix split into row
+counting)        modules: setup met at WC with +228.2 ps before placement, 234,031
+                 standard cells (24,510 sequential) and 67 macros, 78,182 um^2. Hold at
+                 BC is -271.5 ps on 219 endpoints with the ideal clock, before the
                  layout's clock tree and hold repair.
 ``make pnr``     Not met. Each unit is hardened as a block at 16 converters, and the
-                 top level is laid out with the units as macros. With the current
-                 constraints and cell list, ``vhc_egress`` and ``vhc_badchan`` pass in
-                 SE, their reset paths included (tables below). ``vhc_table_mgr``
-                 stopped at clock tree synthesis in two attempts, at hold margins of
-                 40 and 0 ps, when hold repair reached the resizer's buffer limit.
-                 ``vhc_correct`` fails hold at BC by 35.8 ps on its outputs at the
-                 flow's default hold margin, and ``vhc_capture`` stopped in detailed
-                 routing. The other units, the SE top level and all of DE were not
-                 run with the current files. ``vhc_ctrl`` and ``vhc_ingest`` passed
-                 only with the earlier files.
-``make pnr``     Not run. ``syn/run_pnr.sh`` takes the engine's builds and the
-(photon-         compressor only.
-counting)
-``make pnr``     Not met after two attempts. Laid out whole with a 30 ps hold margin,
-(compressor)     the compressor routes every net with no DRC violation and meets
-                 setup, but misses hold at BC by 18.8 ps on 14 output ports. With a
-                 60 ps margin the clock tree stage stopped at the resizer's buffer
-                 limit after 8,882 hold buffers.
+                 top level is laid out with the units as macros. With the current files
+                 ``vhc_ingest``, ``vhc_ctrl`` and ``vhc_egress`` pass in SE (table
+                 below).
+                 ``vhc_correct`` passed before the flow's repair timed the reset
+                 paths. ``vhc_table_mgr``, ``vhc_capture`` and ``vhc_tracker`` were
+                 stopped in detailed routing to free memory or when the machine ran
+                 out of it. The other units, both top levels and DE were not laid out
+                 with the current files.
+``make pnr``     Not met. The units and the matrix's row module are hardened at
+(photon-         ``MAX_ROW_LEN`` 64 and ``MAX_PIXELS`` 512. The row block reached
+counting)        detailed routing with the earlier repair and was stopped to free
+                 memory. No other design of the block has been laid out.
+``make pnr``     Not met, by 5.4 ps of hold at BC (total -23.7 ps). Laid out whole with
+(compressor)     the current files, the compressor routes every net with no DRC
+                 violation, meets setup (+684.0 ps at WC) and its reset paths (+43.2 ps
+                 at WC, +560.2 ps at BC), and holds +6.5 ps at WC. With the earlier
+                 repair it met hold but missed the reset paths by 275.3 ps at WC.
 ``make gl``      Not run on the engine's hardened layout, because the top level's
                  routed netlist does not exist yet. Its last run, on netlists
                  synthesized at 16 converters before the units were hardened, passed
@@ -227,6 +226,16 @@ capturing clock is outside the design. Sign-off timing uses the same constraint.
 flow's own ``HOLD_SLACK_MARGIN`` is 40 ps, so that hold repair also covers what the
 outputs lose after detailed routing. It stays below 60 ps because it applies to every
 endpoint, and 60 ps stopped clock tree synthesis at the resizer's buffer limit.
+The output ports are repaired 40 ps beyond that margin by ``syn/hold_repair.tcl``, which
+makes the minimum output delays stricter only while the flow repairs, lets the repair use
+the platform's hold buffer cells, and turns on the preset and clear arcs for it, so that
+setup repair also sizes the reset tree for the reset paths below and hold repair keeps its
+chains within them. The constraints' output delays are restored after each repair and
+checked, so every report and SDC of a stage keeps them. After placement the clock pin is
+moved to the free track on the die edge nearest the centre of the clock sinks
+(``syn/clock_pin.tcl``). ``vhc_ctrl``, whose own tree is about 110 ps deep at BC, gets a
+chain of buffers at its clock pin that brings the tree to about 200 ps
+(``syn/clock_delay.tcl``), closer to the insertion delay of the constraints.
 ``DFFHQx4`` is on the don't-use list of every design, because synthesis otherwise maps
 every flop without reset to it for its true Q output, and the resizer cannot replace it.
 
@@ -244,12 +253,36 @@ when no path is found.
 Layout results
 --------------
 
-``make pnr`` of SE at 16 converters with the current constraints and cell list gave the
-figures below, read by ``syn/pnr_report.py`` from the final layout and timed on extracted
-parasitics. Hold buffers are the cells that hold repair inserted, with their share of the
-unit's cells. The margin is the flow's ``HOLD_SLACK_MARGIN`` of the run, 40 ps in the
-configuration. Units that are not listed, the SE top level and DE were not run with the
-current files.
+``make pnr`` at 16 converters gave the figures below, read by ``syn/pnr_report.py`` from
+the final layout and timed on extracted parasitics. Hold buffers are the cells that hold
+repair inserted, with their share of the unit's cells. The rows marked "earlier repair"
+had the current files except that the flow's repair did not yet time the reset paths.
+Designs that are not listed were not laid out with the current files.
+
+===============  ==============  ==================  =============  ==================  =================  ==================  =================
+Design           Files           Cells (sequential)  Hold buffers   Setup WC / BC (ps)  Hold WC / BC (ps)  Reset WC / BC (ps)  Result
+===============  ==============  ==================  =============  ==================  =================  ==================  =================
+``vhc_ingest``   current         7,705 (971)         2,025 (26.3%)  +591.9 / +1,093.1   +78.6 / +21.8      +51.1 / +657.2      pass
+``vhc_ctrl``     current         13,718 (1,607)      1,594 (11.6%)  +643.6 / +1,149.3   +42.5 / +38.1      +31.3 / +616.9      pass
+``vhc_egress``   current         2,658 (363)         279 (10.5%)    +186.8 / +966.9     +96.7 / +38.6      +46.9 / +652.2      pass
+``vhc_correct``  earlier repair  22,988 (2,449)      3,321 (14.4%)  +551.3 / +1,122.6   +90.1 / +31.6      +242.8 / +725.7     pass
+``vhc_ctrl``     earlier repair  13,709 (1,607)      1,584 (11.6%)  +646.9 / +1,150.6   +43.6 / +38.1      -88.9 / +564.0      fails reset at WC
+``vhc_ingest``   earlier repair  7,551 (971)         1,884 (25.0%)  +190.0 / +920.3     +80.4 / +19.4      -496.4 / +430.3     fails reset at WC
+===============  ==============  ==================  =============  ==================  =================  ==================  =================
+
+``vhc_table_mgr`` with the earlier repair inserted 2,228 hold buffers at clock tree
+synthesis and 363 after global routing, and its detailed routing was killed at 30% when
+it had taken 13.3 GB and the machine ran out of memory beside other layouts. At 50%
+utilization its incremental global routing after hold repair had not finished after
+45 minutes and was stopped. The compressor is listed on the compressor's rows.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The next figures come from the current constraints and cell list, before the clock pin
+was moved and before ``syn/hold_repair.tcl`` existed, with SE at 16 converters. The two
+``vhc_table_mgr`` runs give the worst hold slack at BC that clock tree synthesis left
+when hold repair reached the resizer's buffer limit.
 
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
 Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup WC / BC (ps)   Hold WC / BC (ps)  Margin  Result
@@ -266,11 +299,7 @@ Design             Cells (sequential)  Hold buffers   Macros  Die area     Setup
                                                                                                                            limit
 =================  ==================  =============  ======  ===========  ===================  =================  ======  ===========================
 
-The two ``vhc_table_mgr`` runs give the worst hold slack at BC that clock tree synthesis
-left when it stopped. Before its hold repair 1,203 endpoints failed, by up to 399.7 ps,
-nearly all of them flops that take an input port or ``rst_n`` directly (README, known
-issues). ``vhc_egress`` and ``vhc_badchan`` were laid out again from the same files with
-the reset path check and gave the same figures as above, with the reset paths below.
+``vhc_egress`` (40 ps) and ``vhc_badchan`` timed their reset paths as follows.
 
 ===============  =====================  =====================  ==================
 Design           Reset WC (ps)          Reset BC (ps)          Outputs reached
@@ -278,12 +307,6 @@ Design           Reset WC (ps)          Reset BC (ps)          Outputs reached
 ``vhc_egress``   +312.1                 +768.1                 6 of 69
 ``vhc_badchan``  +497.1                 +856.6                 2 of 82
 ===============  =====================  =====================  ==================
-
-The outputs that no path reaches, such as data fields, come from flops without reset.
-With the clear arcs off the timer found no path from ``rst_n`` to any output.
-
-Earlier layouts
-~~~~~~~~~~~~~~~
 
 The figures below come from the earlier files: an output minimum delay of -240 ps,
 ``DFFHQx4`` allowed, and the compressor with a 64-entry sample ring and its output flags

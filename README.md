@@ -117,8 +117,9 @@ repair. It also times the paths through the preset and clear arcs, so that setup
 sizes the reset tree for the reset paths that the layout report checks, and hold repair
 keeps its chains within them. The output delays of the constraints are restored after
 each repair, so every report and SDC of a stage keeps them. `syn/block.mk` sets what
-differs per unit: 40% utilization for `vhc_table_mgr` and 20% for `vhc_ctrl`, whose hold
-buffers overflowed global routing at 50% and 35%, and a chain of buffers at the clock pin of
+differs per unit: 40% utilization for `vhc_table_mgr`, whose global routing beside its
+slice memories had not finished after 45 minutes at 50%, 20% for `vhc_ctrl`, whose hold
+buffers overflowed global routing at 35%, and a chain of buffers at the clock pin of
 `vhc_ctrl` that brings its clock tree to about 200 ps at BC (`syn/clock_delay.tcl`). Its
 tree is otherwise about 110 ps deep, so every one of its 433 outputs needs a hold chain
 against the 240 ps insertion delay that the constraints give a neighbour.
@@ -141,8 +142,8 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
-| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. With the current constraints and cell list, `vhc_egress` (attempt 2) and `vhc_badchan` pass (SE, 16 converters). `vhc_table_mgr` stopped at clock tree synthesis in both attempts, `vhc_correct` fails hold at BC by 35.8 ps on its outputs at the flow's default hold margin, and `vhc_capture` stopped in detailed routing. The other units, both top levels and DE were not run with the current files (table below and known issues) | `make pnr` |
-| Reset assertion | outputs low from the second rising edge of `clk` at which `rst_n` is low (interface specification, Reset), so the path from `rst_n` through the clears to the outputs fits one cycle | met where it was timed: `vhc_egress` +312.1 ps (WC) and +768.1 ps (BC), `vhc_badchan` +497.1 and +856.6 ps (SE, 16 converters). Not timed for the other units, the top levels, the compressor and the photon-counting engine, which have no layout with the current files | `make pnr` |
+| Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met: most designs have not been laid out with the current files. With the current files `vhc_ingest`, `vhc_ctrl` and `vhc_egress` pass (SE, 16 converters), and `vhc_correct` passed with the earlier repair, which did not time the reset paths. The top levels and DE were not laid out with the current files (table below and known issues) | `make pnr` |
+| Reset assertion | outputs low from the second rising edge of `clk` at which `rst_n` is low (interface specification, Reset), so the path from `rst_n` through the clears to the outputs fits one cycle | met where it was timed with the current files: `vhc_ingest` +51.1 ps (WC) and +657.2 ps (BC), `vhc_ctrl` +31.3 and +616.9 ps, `vhc_egress` +46.9 and +652.2 ps (SE, 16 converters), and `vhc_correct` +242.8 and +725.7 ps with the earlier repair. Missed with the earlier repair by `vhc_ingest` (-496.4 ps at WC) and `vhc_ctrl` (-88.9 ps). Not timed for the other units and the top levels, which have no layout with the current files | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
 `make synth` at 512 converters gave the figures below, with the constraints in force
@@ -156,71 +157,65 @@ tree is built.
 | SE | 149,121 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,288 um^2 | 489,303 um^2 | +593 ps | -4.3 ps on 52 endpoints |
 | DE | 178,227 (27,415) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,278 um^2 | 721,232 um^2 | +419 ps | -4.3 ps on 52 endpoints |
 
-`make pnr` of SE at 16 converters with the current constraints and cell list (the 60 ps
-output hold margin of the SDC, `DFFHQx4` left out of synthesis) gave the figures below,
-read by `syn/pnr_report.py` from the final layout and timed on extracted parasitics. The
-hold margin column gives the flow's `HOLD_SLACK_MARGIN` of the run, 40 ps in
-`syn/config.mk`. `vhc_egress` (attempt 2) and `vhc_badchan` were laid out again with the
-reset path check, from the same files, and gave the same figures, with the reset paths
-in the measured results above. Units not in the table have not been laid out with the
-current files, and neither have the SE top level and DE. The sign-off page keeps the
-figures of the earlier files as history.
+`make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py` from
+the final layout and timed on extracted parasitics. Hold buffers are the cells that hold
+repair inserted, with their share of the unit's cells. Reset is the worst slack of the
+paths from `rst_n` through the clears to the outputs within one cycle. The rows marked
+"earlier repair" come from the current files except that the flow's timing repair did
+not yet time those reset paths, and they were not run again. Designs not in the table
+have not been laid out with the current files (known issues). The sign-off page keeps
+the figures of earlier files.
 
-| Design | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Hold margin | Result | Measured by |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `vhc_egress`, attempt 1 | 2,909 (363) | 529 (18.2%) | 4 | 4,170 um^2 | 0 | 0 of 3,069 | +787.1 / +1,217.8 ps | +69.9 / -15.1 ps | 0 ps | fails hold at BC on output ports | `make pnr` |
-| `vhc_egress`, attempt 2 | 3,075 (363) | 695 (22.6%) | 4 | 4,170 um^2 | 0 | 0 of 3,235 | +590.8 / +1,129.1 ps | +96.6 / +23.0 ps | 40 ps | pass | `make pnr` |
-| `vhc_correct`, attempt 1 | 22,459 (2,449) | 2,792 (12.4%) | 0 | 7,418 um^2 | 0 | 0 of 22,826 | +551.4 / +1,217.2 ps | +53.7 / -35.8 ps | 0 ps | fails hold at BC on output ports (total -4,596.6 ps) | `make pnr` |
-| `vhc_badchan`, attempt 1 | 19,749 (3,521) | 925 (4.7%) | 1 | 8,022 um^2 | 0 | 0 of 19,693 | +833.7 / +1,225.9 ps | +46.8 / +9.1 ps | 40 ps | pass | `make pnr` |
-| `vhc_capture`, attempt 1 | | | | | | | | | 0 ps | stopped in detailed routing at 30%, when it had taken 14.8 GB beside another layout and the machine ran out of memory | `make pnr` |
-| `vhc_table_mgr`, attempt 1 | | 4,240 at CTS | 8 | | | | | worst -272.3 ps at CTS (total -48,560.6 ps) | 40 ps | stopped at clock tree synthesis, when hold repair reached the resizer's buffer limit | `make pnr` |
-| `vhc_table_mgr`, attempt 2 | | 4,239 at CTS | 8 | | | | | worst -205.5 ps at CTS (total -43,875.6 ps) | 0 ps | stopped at clock tree synthesis, when hold repair reached the resizer's buffer limit; before repair 1,203 endpoints failed hold, worst -399.7 ps | `make pnr` |
+| Design | Files | Standard cells without tap cells (sequential) | Hold buffers | Macros | Die area | DRC | Unrouted nets | Setup WC / BC | Hold WC / BC | Reset WC / BC | Result | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `vhc_ingest` | current | 7,705 (971) | 2,025 (26.3%) | 6 | 43,144 um^2 | 0 | 0 of 7,883 | +591.9 / +1,093.1 ps | +78.6 / +21.8 ps | +51.1 / +657.2 ps | pass | `make pnr` |
+| `vhc_ctrl` | current | 13,718 (1,607) | 1,594 (11.6%) | 0 | 7,468 um^2 | 0 | 0 of 13,788 | +643.6 / +1,149.3 ps | +42.5 / +38.1 ps | +31.3 / +616.9 ps | pass | `make pnr` |
+| `vhc_egress` | current | 2,658 (363) | 279 (10.5%) | 4 | 4,170 um^2 | 0 | 0 of 2,818 | +186.8 / +966.9 ps | +96.7 / +38.6 ps | +46.9 / +652.2 ps | pass | `make pnr` |
+| `vhc_correct` | earlier repair | 22,988 (2,449) | 3,321 (14.4%) | 0 | 7,418 um^2 | 0 | 0 of 23,355 | +551.3 / +1,122.6 ps | +90.1 / +31.6 ps | +242.8 / +725.7 ps | pass | `make pnr` |
+| `vhc_ctrl` | earlier repair | 13,709 (1,607) | 1,584 (11.6%) | 0 | 7,468 um^2 | 0 | 0 of 13,779 | +646.9 / +1,150.6 ps | +43.6 / +38.1 ps | -88.9 / +564.0 ps | fails the reset paths at WC | `make pnr` |
+| `vhc_ingest` | earlier repair | 7,551 (971) | 1,884 (25.0%) | 6 | 43,144 um^2 | 0 | 0 of 7,729 | +190.0 / +920.3 ps | +80.4 / +19.4 ps | -496.4 / +430.3 ps | fails the reset paths at WC | `make pnr` |
+| `vhc_table_mgr` | earlier repair | | 2,228 at CTS, 363 after global routing | 8 | | | | | | | stopped in detailed routing at 30%, killed at 13.3 GB when the machine ran out of memory beside other layouts | `make pnr` |
 
 ## Known issues
 
-- Layout is not complete. `make pnr` hardens each unit as a block and then lays out the
-  top level with the units as macros. With the current constraints and cell list
-  `vhc_egress` and `vhc_badchan` pass (table above). `vhc_table_mgr`, whose table port
-  changed, stopped at clock tree synthesis in both attempts, at hold margins of 40 and
-  0 ps, because hold repair reached the resizer's buffer limit of about 4,240 buffers
-  with up to 272.3 ps still missing. The 1,203 endpoints that fail hold before repair
-  are nearly all flops that take an input port or `rst_n` directly, and a hold slack of
-  -399.7 ps against the 272 ps input minimum delay means that the unit's clock tree
-  reaches those flops about 650 ps after the port at BC, far beyond the 240 ps
-  insertion delay that the constraints give every neighbour. `vhc_correct` missed hold at BC by 35.8 ps on its
-  outputs at the flow's default hold margin, and `vhc_capture` was stopped in detailed
-  routing when the machine ran out of memory beside another layout, so it needs a run
-  of its own. The other units, the SE top level, every DE design and `make gl` on routed
-  engine netlists have not run with the current files. The earlier files passed
-  `vhc_table_mgr`, `vhc_egress`, `vhc_badchan`, `vhc_ctrl` and `vhc_ingest` (sign-off
-  page). Each unit can continue where it stopped with
-  `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
-- The 60 ps output hold margin of the constraints is also the sign-off constraint, so it
-  does not cover what the outputs lose after detailed routing, where the extracted clock
-  tree is faster than the one the flow's last hold repair estimated. At the flow's
-  default hold margin `vhc_egress` missed hold at BC by 15.1 ps and `vhc_correct` by
-  35.8 ps, both on output ports. `HOLD_SLACK_MARGIN` is therefore 40 ps in
-  `syn/config.mk`, which passed `vhc_egress` with +23.0 ps and 695 hold buffers (22.6%
-  of its cells). It applies to every endpoint, and 60 ps stopped the clock tree stage of
-  `vhc_tracker` and of the compressor at the resizer's buffer limit. The output ports
-  are therefore repaired 40 ps beyond that margin (`VHC_OUTPUT_HOLD_REPAIR_MARGIN`) by
-  `syn/hold_repair.tcl`, which makes the minimum output delays stricter only while
-  the flow repairs hold at clock tree synthesis and global routing, and restores the
-  values of the constraints before the stage reports or writes anything.
-- The port insertion delay (240 ps) comes from an earlier run of `vhc_table_mgr` at 35%
-  utilization, whose clock sinks saw 244.1 to 490.5 ps at BC, and its final layout with
-  the earlier files at 50% saw 295.5 to 410.7 ps. With the current files the tree of
-  `vhc_table_mgr` is deeper (first bullet), while `vhc_egress` sees 89.6 to 110.4 ps and
-  `vhc_badchan` 138.3 to 176.4 ps at BC, so one figure for every port no longer fits the
-  units.
-- The reset path check runs on every design that `make pnr` lays out, but only
-  `vhc_egress` and `vhc_badchan` have been laid out with it. A top level built from
-  hardened units times its reset paths from reset timing models that each unit's report
-  writes. This OpenSTA writes about the WC delays into a unit's BC model (`vhc_egress`:
-  786.7 ps from `clk` to `m_axis_tvalid` in the BC model against 787.7 ps at WC,
-  although its BC clock tree is about 60 ps faster), which makes the top level's reset
-  figure at BC pessimistic and may make its ordinary hold check at BC optimistic. No top
-  level has been laid out, so neither has been seen in a run.
+- `make pnr` does not pass, because most designs have not been laid out with the current
+  files. Of the engine's units, `vhc_ingest`, `vhc_ctrl` and `vhc_egress` pass with the current files (table above).
+  `vhc_correct` passed with the earlier repair and was not run again. `vhc_capture` is
+  the largest unit (about 44,600 cells with its hold buffers): with earlier files its
+  detailed routing reached 18.9 GB and was killed when the machine ran out of memory,
+  and its run with the earlier repair, like that of `vhc_tracker`, was stopped in detailed
+  routing to free memory for other layouts. Both need the machine to themselves.
+  `vhc_table_mgr` now gets through clock tree synthesis and global routing (table above),
+  but its detailed routing has not finished. `vhc_badchan` passed with the files before the clock pin and the hold repair changed (sign-off page) and has not been laid out with the current ones. The SE and DE top levels,
+  every DE unit and `make gl` on routed engine netlists have not run with the current
+  files. One DE run of `vhc_ctrl`, with the output hold repair but without the clock
+  delay and the hold buffer cells, routed cleanly and met setup and hold, but missed its
+  reset paths by 309.4 ps at WC with 7,558 hold buffers (38.3% of its cells). Each unit
+  can continue where it stopped with `VHC_PNR_RESUME=1 syn/run_pnr.sh se UNIT`.
+- The reset paths decide most layouts. The constraints give every neighbour a 240 ps
+  clock insertion delay at every corner, so a unit whose own tree is shallower at BC
+  carries hold buffers on its outputs. Those chains take about 2.25 times longer at WC,
+  where the path from `rst_n` through the reset tree, a clear and the chain must fit one
+  cycle after the 20% budgets of both ports. Before the flow's repair timed these paths,
+  `vhc_ingest` missed them by 496.4 ps at WC, the compressor by 275.3 ps and `vhc_ctrl`
+  by 88.9 ps with its clock delay. With the clear arcs on in the repair, the resizer
+  also sizes the reset tree, and `vhc_ingest` passes with +51.1 ps.
+- One port insertion delay (240 ps) does not fit every unit. With the clock pin next to
+  the sinks, the clock sinks see at BC 99.1 to 125.1 ps in `vhc_correct`, 192.1 to
+  586.4 ps in `vhc_ingest` (whose macros are far apart) and 192.9 to 226.5 ps in
+  `vhc_ctrl` with its clock delay. Only `vhc_ctrl` has its tree delayed, because the
+  other shallow units so far meet their reset paths without it.
+- The output ports are repaired 80 ps beyond the constraints, the flow's 40 ps margin and
+  40 ps more in `syn/hold_repair.tcl`, because the extracted clock tree of a final layout
+  came out up to 51 ps faster than the estimate of the last repair, and only outputs lose
+  by that. It costs hold buffers on every output and lengthens the reset paths through
+  them.
+- A top level built from hardened units times its reset paths from reset timing models
+  that each unit's report writes. This OpenSTA writes about the WC delays into a unit's BC
+  model (`vhc_egress`: 786.7 ps from `clk` to `m_axis_tvalid` in the BC model against
+  787.7 ps at WC, although its BC clock tree is about 60 ps faster), which makes the top
+  level's reset figure at BC pessimistic and may make its ordinary hold check at BC
+  optimistic. No top level has been laid out, so neither has been seen in a run.
 - The fast-corner (BC) cell libraries of the flow are of mixed releases, and the timer
   warns that some arcs of the fast XOR cells have no match in the slow library. The hold
   figures at BC rest on those libraries as they are.
@@ -321,8 +316,8 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +931.7 ps before placement, data pins only, with the current constraints and cell list and the 32-entry ring; 34,800 standard cells (5,608 sequential) and 4 macros (2 fakeregfile_64x64, 2 fakeregfile_128x64), 5,470.5 um^2, 21% less than before the ring and the output flags were resized. Measured before the register block was rebuilt on the shared APB port and counter modules, which keeps its behaviour cycle for cycle. Hold at BC is -271.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
-| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met after two attempts, with the earlier RTL (64-entry ring, flags in a second macro lane) and the earlier constraints; not run again with the current ones. Best, laid out whole with a 30 ps hold margin: 43,713 standard cells without tap cells (7,083 sequential), 1,614 hold buffers (3.7%), 6 macros, 21,500 um^2 die, every one of 43,639 nets routed, no DRC violation, setup +642.9 ps at WC and +1,286.0 ps at BC, hold +66.4 ps at WC and -18.8 ps at BC (total -164.4 ps on 14 output ports). With a 60 ps margin the clock tree stage stopped at the resizer's buffer limit after 8,882 hold buffers | `make pnr BUILDS=pc` |
-| Gate level | reset from X and one stream test on the routed netlist | passed on the routed netlist of that layout: all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
+| Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met, by 5.4 ps of hold at BC. Laid out whole with the current files: 38,978 standard cells without tap cells (5,608 sequential), 3,920 hold buffers (10.1%), 4 macros, 16,228 um^2 die, every one of 38,968 nets routed, no DRC violation, setup +684.0 ps at WC and +1,161.5 ps at BC, hold +6.5 ps at WC and -5.4 ps at BC (total -23.7 ps), reset paths +43.2 ps at WC and +560.2 ps at BC to all 39 outputs. With the earlier repair, which did not time the reset paths, it met setup and hold but missed the reset paths by 275.3 ps at WC | `make pnr BUILDS=pc` |
+| Gate level | reset from X and one stream test on the routed netlist | not run on the current layout. Passed on the routed netlist of the earlier layout (earlier RTL and constraints): all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
 
 Compression, as packet bits over input bits (headers and trailers included), for one
 view per class with `ROW_LEN` 128. There is no ratio target, and no data class is tuned
@@ -345,13 +340,13 @@ to `pc_stream_results.json` in its run folder.
 
 ### Known issues
 
-- The last layout, of the earlier RTL and constraints, misses hold at BC by 18.8 ps (total -164.4 ps) on 14 output ports
-  (`s_axis_tready`, `m_axis_tvalid` and `prdata` bits), so the release line stays at
-  release candidate. Global routing left `s_axis_tready` at +32.3 ps, and the extracted
-  clock tree, faster than the estimated one, took 51 ps of that. A 60 ps hold margin,
-  the flow's only knob for it, stopped the clock tree stage at the resizer's buffer
-  limit, because it applies to every endpoint (see the engine's known issues). A layout
-  takes about two hours here, over an hour of it in detailed routing.
+- The layout misses hold at BC by 5.4 ps (total -23.7 ps), so `make pnr BUILDS=pc` fails
+  and the release line stays at release candidate. With the reset paths timed in the
+  flow's repair, hold repair reported that it could not repair every hold check within
+  its margin, because the reset paths to the outputs leave little room for hold chains
+  at WC. Its clock sinks see 165.5 to 223.9 ps at BC, below the 240 ps insertion delay
+  of the constraints, so a clock delay like that of the engine's register block may
+  close both. A layout takes about two hours here, most of it in detailed routing.
 - The gate-level stream test starts the 6,221 flops without reset from random values,
   because the netlist's block-cost accumulators hold their value through logic that
   Icarus resolves to X from an X start, although every 0 or 1 start gives the same
@@ -366,11 +361,6 @@ to `pc_stream_results.json` in its run folder.
   because at most 88 words are held against 128 bank entries. It is the only line and
   branch of the compressor that `make coverage` reports as not hit, and its two covers
   are listed as unreachable in the coverage report.
-- Synthesis maps every flop without reset to `DFFHQx4`, the only flop cell with a true Q
-  output, ahead of `DFFHQNx1` and an inverter, and the resizer cannot change one into the
-  other. Adding `DFFHQx4` to the flow's don't-use list gave 6.7% less standard-cell area
-  and +45 ps of setup slack in `make synth BUILDS=pc` on a copy, at the cost of more hold
-  repair. It is not adopted, because the layouts in this release were run without it.
 - Rice 23 is never the chosen option, because Rice 22 or RAW always costs no more (the
   specification shows why). Decoders accept it, and the option coverage leaves it out.
 - The register block repeats the calibration engine's APB logic instead of sharing a
@@ -460,9 +450,10 @@ continue with `VHC_PNR_RESUME=1`.
 | Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle at 512/16,384: over 33,026 beats at the worst envelope (output ready low in 10.0% of cycles); with views shorter than a row during last-row drains (up to 230 empty, 160 one-pixel or 60 five-pixel views in one drain, and random sizes), with drains that start with beats in the input FIFO, and in three random view mixes of 7,076 to 8,629 views at `ROW_LEN` 512, 511, 201 and 200, with the output always ready or low in 10% of cycles; and when a row of owed beats is paid out after a full-rate run (at most 431 beats accepted and not yet out at the end of the pay-out, which the 512-entry output FIFO and the pipeline hold) | `make test` (`test_pcd_stream.py`: `throughput`, `throughput_tiny_views`, `short_row_*`, `drain_with_backlog`, `many_views_*`, `backlog_payout`; `test_pcd_view_mix.py`) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
 | Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 550 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 54 at `ROW_LEN` 16 (limit 80) over 35 views; can be missed when the header finds a backlog of earlier views' beats, which the specification adds to the bound (known issues) | `make test` (`test_pcd_stream.py`, latency) |
-| Coverage | 90% of lines and branches | 100% of 1,086 lines and 99.8% of 485 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
+| Coverage | 90% of lines and branches | 100% of 1,085 lines and 99.8% of 485 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
 | Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 9 proof files: unbounded for the repair unit, the output FIFO, both credit loops, the stencil's frame queue and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +163.8 ps before placement, data pins only; 233,589 standard cells (24,507 sequential) and 67 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 54 fakeregfile_128x64, 3 fakeregfile_64x64), 78,112 um^2 | `make synth BUILDS=pcd` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +228.2 ps before placement, data pins only, with the matrix split into row modules; 234,031 standard cells (24,510 sequential) and 67 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 54 fakeregfile_128x64, 3 fakeregfile_64x64), 78,182 um^2. Hold at BC is -271.5 ps on 219 endpoints with the ideal clock, before the layout's clock tree and hold repair | `make synth BUILDS=pcd` |
+| Clock, layout | 480 MHz, no negative setup, hold or reset path slack at WC and BC, every net routed, no DRC violation | not run to the end. The matrix row block reached detailed routing with the files before the flow's repair timed the reset paths, and was stopped there to free memory for other layouts. No other unit and not the top level have been laid out | `make pnr BUILDS=pcd` |
 
 The sign-off page lists each proof with its engine and depth.
 
@@ -488,8 +479,9 @@ The sign-off page lists each proof with its engine and depth.
   write from the forwarded request. A held-write option in the port would remove this.
 - Each entry of the stencil's pixel ring is 148 bits, three macro lanes, because a
   pixel's flags and raw C0 are stored with its C'.
-- Mutants, layout and the gate-level run of the block have not been done, and its
-  checkers' cover properties are not yet counted by `make coverage`.
+- Mutants and the gate-level run of the block have not been done, and its checkers'
+  cover properties are not yet counted by `make coverage`. Its layout has not been run
+  to the end (measured results), so `make pnr` fails for it.
 - The stencil's ownership, ring and order proofs are bounded (depths 14, 16 and 12) and
   run at `MAX_ROW_LEN` 4 and 2 with the smallest rings, because each further step took
   minutes. The full-size ring is covered by simulation only.
