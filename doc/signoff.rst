@@ -40,12 +40,11 @@ Target               What the last run gave                                    S
                      bounded at depths 14, 16 and 12
 ===================  ========================================================  ==========================
 
-On a clean clone, ``bash .ci/run`` passed in 2,338 s (39 minutes) on 2 of the 8 cores of
-the development machine (``taskset``), while the other six cores ran a second clean
-clone and, for part of the time, a simulation sweep: 1,193 s of tests and 789 s of mutant
-runs. The second clone ran the whole of ``bash .ci/run`` on the other 6 cores and passed
-in 1,027 s (17 minutes): 471 s of tests, 287 s of mutant runs and about 4 minutes of
-proofs.
+On a clean clone with an empty home folder, ``bash .ci/run`` passed in 3,981 s (66
+minutes) on 2 of the 8 cores of the development machine (``taskset``), while the other six
+cores ran layouts and synthesis: 1,063 tests in 1,951 s, 53 mutants killed in 1,340 s and
+25 of 25 proofs. The clone was taken before the last commits, which change only the README
+and this page.
 
 Proofs
 ------
@@ -144,16 +143,16 @@ Implementation checks
 ===============  ==========================================================================
 Target           What was run
 ===============  ==========================================================================
-``make synth``   Both builds at 512 converters, with the constraints in force before
-                 the port minimum delays and the clock uncertainty were added. Setup
-                 met at WC with +593 ps (SE) and +419 ps (DE) before placement. Hold at
-                 BC before clock tree and hold repair is -4.3 ps on about 50 endpoints
-                 in each build. Not run again with the current constraints.
+``make synth``   Plain ``make synth`` synthesizes every block. Both engine builds at
+                 512 converters with the current constraints: setup met at WC with
+                 +261.1 ps (SE) and +216.0 ps (DE) before placement. Hold at BC before
+                 clock tree and hold repair is -274.2 ps on 177 (SE) and 172 (DE)
+                 endpoints.
 ``make synth``   The compressor (``make synth BUILDS=pc``) with the current constraints:
-(compressor)     setup met at WC with +873.1 ps before placement, 42,480 standard cells
-                 (7,083 sequential) and 6 register-file macros. Hold at BC is -211.5 ps
-                 on 179 endpoints with the ideal clock, mostly outputs against the
-                 -240 ps minimum delay, before the layout's clock tree and hold repair.
+(compressor)     setup met at WC with +931.7 ps before placement, 35,278 standard cells
+                 (5,608 sequential) and 4 register-file macros. Hold at BC is -271.5 ps
+                 on 104 endpoints with the ideal clock, before the layout's clock tree
+                 and hold repair.
 ``make synth``   The photon-counting engine (``make synth BUILDS=pcd``) at its default
 (photon-         sizes with the current constraints and the matrix split into row
 counting)        modules: setup met at WC with +228.2 ps before placement, 234,031

@@ -89,10 +89,9 @@ make lint test elab coverage mutants formal
 | `make pnr` | Lays out every block in the order of `BUILDS`, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. It hardens every unit of both engine builds at 16 converters as a block of the flow's hierarchical mode and then lays out `vhc_se` and `vhc_de` with the units as macros. It lays out the compressor whole, in one flat run. It hardens seven units of the photon-counting engine and the matrix's row module at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with them as macros, the row block four times. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. A design fails on any router DRC violation or unrouted net, on negative setup, hold or reset path slack at WC or BC, or when a figure is missing, and `make pnr` fails when any design fails. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` passed in 39 minutes (2,338 s) on 2 of the 8 cores of
-the development machine (`taskset`), while the other cores were busy: 20 minutes of tests
-and 13 of mutant runs. On the other 6 cores it passed in 17 minutes (1,027 s). The
-sign-off page gives both runs in detail.
+On a clean clone `bash .ci/run` passed in 66 minutes (3,981 s) on 2 of the 8 cores of
+the development machine (`taskset`), while the other cores ran layouts: 33 minutes of
+tests and 22 of mutant runs. The sign-off page gives the run in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
@@ -141,21 +140,20 @@ the product, any even number down to 2 for tests and reduced-size layout).
 | Coverage | 90% of lines and branches, every cover point hit | 100% of 2,229 lines and 985 branches after 11 exclusions, all 39 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 25 killed by their tests, 3 proved equivalent (M001, M012, M025), 2 waived (M013, M020) | `make mutants`, `make mutant-proofs` |
 | Formal | ordering, ownership, nothing lost or duplicated, progress | 11 proofs, every one unbounded (k-induction): stream FIFOs, output credits and datapath order, row buffer, event counters, RAM read-back, write protection of active banks, shadow ownership, swap timing and refusal, AXI read progress, flat gain clamp and rounding | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +593 ps (SE) and +419 ps (DE), before placement, data pins only, with the earlier constraints (no clock uncertainty, zero minimum port delays) | `make synth` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +261.1 ps (SE) and +216.0 ps (DE), before placement, data pins only, with the current constraints | `make synth` |
 | Clock, layout | 480 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met: most designs have not been laid out with the current files. With the current files `vhc_ingest`, `vhc_ctrl` and `vhc_egress` pass (SE, 16 converters), and `vhc_correct` passed with the earlier repair, which did not time the reset paths. The top levels and DE were not laid out with the current files (table below and known issues) | `make pnr` |
 | Reset assertion | outputs low from the second rising edge of `clk` at which `rst_n` is low (interface specification, Reset), so the path from `rst_n` through the clears to the outputs fits one cycle | met where it was timed with the current files: `vhc_ingest` +51.1 ps (WC) and +657.2 ps (BC), `vhc_ctrl` +31.3 and +616.9 ps, `vhc_egress` +46.9 and +652.2 ps (SE, 16 converters), and `vhc_correct` +242.8 and +725.7 ps with the earlier repair. Missed with the earlier repair by `vhc_ingest` (-496.4 ps at WC) and `vhc_ctrl` (-88.9 ps). Not timed for the other units and the top levels, which have no layout with the current files | `make pnr` |
 | Gate level | netlist passes the stream test with tables, control outputs known after reset from X | not run on the hardened layout, whose top level has not been laid out. The last run, on netlists synthesized at 16 converters before the units were hardened (SE from the eight unit netlists, DE whole, and SE again with an earlier routed `vhc_ingest`), passed: all 15 control outputs known from the first edge in reset, 2 views of 1,024 samples identical to the model, worst 0.51 LSB from float64 | `make gl` |
 
-`make synth` at 512 converters gave the figures below, with the constraints in force
-before the port minimum delays and the clock uncertainty were added. The table memories
-are macros, so they take nearly all of the area. Hold at the fast corner before placement is timed
+`make synth` at 512 converters gave the figures below with the current constraints. The
+table memories are macros, so they take nearly all of the area. Hold at the fast corner before placement is timed
 with an ideal clock and without hold repair, which the layout flow does after the clock
 tree is built.
 
 | Build | Standard cells (sequential) | Macros | Cell area | Total area | Setup at WC | Hold at BC |
 |---|---|---|---|---|---|---|
-| SE | 149,121 (22,203) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 20,288 um^2 | 489,303 um^2 | +593 ps | -4.3 ps on 52 endpoints |
-| DE | 178,227 (27,415) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 24,278 um^2 | 721,232 um^2 | +419 ps | -4.3 ps on 52 endpoints |
+| SE | 151,681 (22,199) | 147: 128 fakeram7_2048x39, 12 fakeram7_256x256, 7 fakeregfile_128x64 | 19,174 um^2 | 488,190 um^2 | +261.1 ps | -274.2 ps on 177 endpoints |
+| DE | 181,237 (27,418) | 215: 192 fakeram7_2048x39, 16 fakeram7_256x256, 7 fakeregfile_128x64 | 22,866 um^2 | 719,820 um^2 | +216.0 ps | -274.2 ps on 172 endpoints |
 
 `make pnr` of SE at 16 converters gave the figures below, read by `syn/pnr_report.py` from
 the final layout and timed on extracted parasitics. Hold buffers are the cells that hold
@@ -315,7 +313,7 @@ compressor with the engine builds, and `make synth BUILDS=pc` synthesizes it.
 | Coverage | 90% of lines and branches, every cover point hit | 99.7% of 728 lines and 335 branches with no exclusion, all 161 cover points hit: the 64 of the cover modules (every reachable option, an escape in every place of a block, every short length, closings, orphans, disabled views, a full output) and 97 of the unit checkers (each counter and status bit cleared in its event's cycle, the largest residual, every credit held, among others). Two checker covers are unreachable and listed with their reasons | `make coverage` |
 | Mutants | 30 one-line faults, at most two waived | 28 killed by their tests, 1 proved equivalent (M059), 1 waived (M036, a reset value that no item reads) | `make mutants`, `make mutant-proofs` |
 | Formal | FIFO and skid never overflow, packer order, cheapest option, ring order | 5 proof files. Unbounded (k-induction): the output FIFO, skid and credits never overflow and words leave in order, with the real frame unit holding the credits; the packer emits every stream bit once, in order, with zero padding; the chosen option is the cheapest with the tie rule, ZERO and FORCE_RAW. Unbounded by induction (a base case from reset and a separate step, which ABC decides): the sample ring holds at most 20 entries, at most seven blocks are open so the option queue never overflows, and samples leave in order after their block's option | `make formal` |
-| Clock, full size | 480 MHz at the slow corner | worst setup slack +931.7 ps before placement, data pins only, with the current constraints and cell list and the 32-entry ring; 34,800 standard cells (5,608 sequential) and 4 macros (2 fakeregfile_64x64, 2 fakeregfile_128x64), 5,470.5 um^2, 21% less than before the ring and the output flags were resized. Measured before the register block was rebuilt on the shared APB port and counter modules, which keeps its behaviour cycle for cycle. Hold at BC is -271.5 ps with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
+| Clock, full size | 480 MHz at the slow corner | worst setup slack +931.7 ps before placement, data pins only, with the current constraints and cell list; 35,278 standard cells (5,608 sequential) and 4 macros (2 fakeregfile_64x64, 2 fakeregfile_128x64), 5,502.9 um^2. Hold at BC is -271.5 ps on 104 endpoints with the ideal clock and the port minimum delays, before the layout's hold repair | `make synth BUILDS=pc` |
 | Clock, layout | 480 MHz, no negative slack at WC and BC, every net routed, no DRC violation | not met, by 5.4 ps of hold at BC. Laid out whole with the current files: 38,978 standard cells without tap cells (5,608 sequential), 3,920 hold buffers (10.1%), 4 macros, 16,228 um^2 die, every one of 38,968 nets routed, no DRC violation, setup +684.0 ps at WC and +1,161.5 ps at BC, hold +6.5 ps at WC and -5.4 ps at BC (total -23.7 ps), reset paths +43.2 ps at WC and +560.2 ps at BC to all 39 outputs. With the earlier repair, which did not time the reset paths, it met setup and hold but missed the reset paths by 275.3 ps at WC | `make pnr BUILDS=pc` |
 | Gate level | reset from X and one stream test on the routed netlist | not run on the current layout. Passed on the routed netlist of the earlier layout (earlier RTL and constraints): all 7 control outputs known and 0 from the first edge in reset from X, 2 views of 330 and 300 samples with input gaps and output stalls, 137 words identical to the model's encoder | `make gl BUILDS=pc` |
 
