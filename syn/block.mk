@@ -6,7 +6,8 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Set what differs per unit
 # The table units are nearly all macros, so they pack tighter. At 50% the wide table buses
-# of vhc_table_mgr overflowed global routing beside its slice memories, so it takes 40%.
+# of vhc_table_mgr congested global routing beside its slice memories, whose incremental
+# pass after hold repair had not finished after 45 minutes, so it takes 40%.
 VHC_UTILIZATION_table_mgr = 40
 VHC_UTILIZATION_pcd_table = 50
 # The register block's hold buffers crowd its output pins, and at 35% global routing

@@ -130,9 +130,9 @@ export HOLD_SLACK_MARGIN ?= 40
 export VHC_OUTPUT_HOLD_REPAIR_MARGIN ?= 40
 export VHC_HOLD_BUFFER_CELLS = */HB*_ASAP7_75t_R
 export PRE_CTS_TCL = $(VHC_ROOT)/syn/cts_hooks.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/hold_repair.tcl
 
 # Delay the clock tree at its root to a BC latency in the middle of its range, in the
 # designs that block.mk names, with a chain of buffers at the clock pin
 export VHC_CLOCK_DELAY_TARGET ?= 0
 export VHC_CLOCK_DELAY_CELL = BUFx4_ASAP7_75t_R
-export PRE_GLOBAL_ROUTE_TCL = $(VHC_ROOT)/syn/hold_repair.tcl
