@@ -318,7 +318,8 @@ specification was written, across ordinary operation, limits, mode changes and b
 Row PCD6 came from working the specification's error bound through the formats of the
 plan. Rows PCD7 and PCD8 came from a reading of the pixel ring that later replaced the
 stencil's row slots, and rows PCD9 to PCD12 from a reading of the deeper frame queue and
-the first-pixel rule that mended PCD8.
+the first-pixel rule that mended PCD8. Row PCD13 came from latency measured at the ports
+with views whose ``ROW_LEN`` falls from one view to the next.
 
 .. list-table::
    :header-rows: 1
@@ -478,9 +479,10 @@ the first-pixel rule that mended PCD8.
        cycle that 10% output stalls leave, so input ready falls once the output FIFO
        fills.
      - medium
-     - Open. The envelope counts input beats, so the throughput statement cannot hold
-       for such input. Listed in the README's known issues.
-     - None.
+     - The link envelope counts a header that closes an open view as two beats, so each
+       counted beat makes at most one output beat and the throughput arithmetic holds.
+     - None in the suite. The throughput tests send no view closed by a header (README
+       known issues).
    * - PCD12
      - A view whose ``ROW_LEN`` is smaller than that of the view before it can reach its
        second row while that view's last row is still draining. Its second-row pixels
@@ -489,3 +491,13 @@ the first-pixel rule that mended PCD8.
      - Open. The throughput statement is made at ``ROW_LEN`` equal to ``MAX_ROW_LEN``.
        Listed in the README's known issues.
      - None.
+   * - PCD13
+     - The latency bound took the view's own ``ROW_LEN``. After a view at ``ROW_LEN`` 511
+       that is shorter than one row, whose pixels leave only once its trailer has reached
+       the stencil, the output waited for those pixels after the next view's header. A
+       view at ``ROW_LEN`` 2 then left its trailer beat 10 cycles after its bound.
+     - low
+     - The bound takes the largest ``ROW_LEN`` of the view and of the earlier views whose
+       beats H counts.
+     - None in the suite. The latency tests hold ``ROW_LEN`` fixed (README known
+       issues).

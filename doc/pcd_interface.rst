@@ -329,9 +329,10 @@ Flow control and performance
 
 The block never drops a beat that it has accepted. Backpressure from the output stops at
 ``s_axis_tready``. The detector link delivers at most one beat a cycle and at most
-0.8 W + 256 beats in any window of W cycles, so a run of beats in consecutive cycles is at
-most 1,280 beats long. The throughput and latency figures below hold while the input
-keeps to this envelope.
+0.8 W + 256 beats in any window of W cycles. A header that closes an open view counts as
+two beats of the window, because it makes two output beats, the closing trailer and the
+header. A run of beats in consecutive cycles therefore counts at most 1,280 beats. The
+throughput and latency figures below hold while the input keeps to this envelope.
 
 Throughput. With ``m_axis_tready`` low in at most 10% of cycles at random,
 ``s_axis_tready`` is high in every cycle and no view is lost, at ``MAX_ROW_LEN``. The
@@ -348,12 +349,16 @@ output stalls ``s_axis_tready`` goes low and nothing is lost.
 
 Latency. Beats leave in input order, so a view's trailer beat also waits for every beat
 of an earlier view that is still inside the block. Let H be the number of output beats of
-earlier views that leave after the handshake of the view's header. While
+earlier views that leave after the handshake of the view's header, and let R be the
+largest ``ROW_LEN`` of the view and of the earlier views whose beats H counts. While
 ``m_axis_tready`` has been high in every cycle since that handshake, the view's trailer
-beat leaves within ROW_LEN + 64 + H cycles of the trailer's handshake. H is 0 when every
-beat of earlier views has left by the header's handshake, and the bound is then
-ROW_LEN + 64 cycles. Output stalls and runs of ``s_axis_tready`` low leave such a
-backlog, and it shrinks only in cycles in which the input delivers no beat.
+beat leaves within R + 64 + H cycles of the trailer's handshake. R is larger than the
+view's own ``ROW_LEN`` when an earlier view with a longer row is still inside the block,
+because the output can wait for that view's last row, which leaves only once its trailer
+has reached the stencil. H is 0 when every beat of earlier views has left by the header's
+handshake, and the bound is then ``ROW_LEN`` + 64 cycles. Output stalls and runs of
+``s_axis_tready`` low leave such a backlog, and it shrinks only in cycles in which the
+input delivers no beat.
 
 Table sets
 ----------

@@ -56,7 +56,8 @@ def build_parameters() -> dict:
 def envelope_excess(cycles) -> float:
     """Largest (beats in a window) - 0.8 x (window length) over every window of a delivery.
 
-    A delivery keeps to the link envelope when this is at most 256.
+    Every beat counts one, so a delivery without headers that close an open view keeps to
+    the link envelope when this is at most 256. The envelope counts such a header as two.
     """
     times = np.asarray(cycles, dtype=np.float64)
     if times.size == 0:
@@ -110,7 +111,8 @@ class LinkModel:
     stalled beat moves the later ones back. Between two schedules, pause_until_full() holds
     the next beat back until the whole allowance of 256 beats has returned, so a test can
     start a full-rate stretch in the middle of a view, and switch() changes the mode while
-    keeping the envelope's account.
+    keeping the envelope's account. Every beat costs one beat of the allowance, so the
+    schedule keeps to the envelope only for views that end with a trailer.
     """
 
     def __init__(self, mode: str = "full", seed: str = "link", rate: float = 0.8, run: int = RUN_MAX):

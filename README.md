@@ -447,7 +447,7 @@ continue with `VHC_PNR_RESUME=1`.
 | Correction | bit-exact to the model, within 1 output LSB of float64 | every output beat of every test equal to the model; worst 0.538 LSB from float64 (random tables and coefficients, flux sweep past the out-of-range point, repairs); the specification's bound is 0.8125 LSB | `make test` (`test_pcd_stream.py`) |
 | Throughput | output ready low in 10% of cycles at random, input at the link envelope's worst case, at `MAX_ROW_LEN`: input ready high in every cycle, every view out | input ready high in every cycle at 512/16,384: over 33,026 beats at the worst envelope (output ready low in 10.0% of cycles); with views shorter than a row during last-row drains (up to 230 empty, 160 one-pixel or 60 five-pixel views in one drain, and random sizes), with drains that start with beats in the input FIFO, and in three random view mixes of 7,076 to 8,629 views at `ROW_LEN` 512, 511, 201 and 200, with the output always ready or low in 10% of cycles; and when a row of owed beats is paid out after a full-rate run (at most 431 beats accepted and not yet out at the end of the pay-out, which the 512-entry output FIFO and the pipeline hold) | `make test` (`test_pcd_stream.py`: `throughput`, `throughput_tiny_views`, `short_row_*`, `drain_with_backlog`, `many_views_*`, `backlog_payout`; `test_pcd_view_mix.py`) |
 | Long output stalls | nothing lost | 17 views through stalls, input ready low for 9,474 cycles, every beat accounted for | `make test` (`test_pcd_stream.py`, long stalls) |
-| Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 550 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 54 at `ROW_LEN` 16 (limit 80) over 35 views; can be missed when the header finds a backlog of earlier views' beats, which the specification adds to the bound (known issues) | `make test` (`test_pcd_stream.py`, latency) |
+| Latency | trailer beat within `ROW_LEN` + 64 cycles of the trailer's handshake, output ready | worst 550 cycles at `ROW_LEN` 512 (limit 576) over 20 views, worst 54 at `ROW_LEN` 16 (limit 80) over 35 views; can be missed when the header finds a backlog of earlier views' beats, which the specification adds to the bound with the largest `ROW_LEN` among those views and the view (known issues) | `make test` (`test_pcd_stream.py`, latency) |
 | Coverage | 90% of lines and branches | 100% of 1,085 lines and 99.8% of 485 branches of the block's own files, no exclusion; the checkers' cover properties are not counted yet | `make coverage` |
 | Formal | slot ownership, credits and FIFOs, every item once and in order, no table of a set in use touched by the port, repair release | 9 proof files: unbounded for the repair unit, the output FIFO, both credit loops, the stencil's frame queue and the table port's protection; the stencil's pixel ownership to depth 14, its ring limit to depth 16 and its order to depth 12, at the smallest rings (bounded, because each further step took minutes) | `make formal` |
 | Clock, full size | 480 MHz at the slow corner | worst setup slack +228.2 ps before placement, data pins only, with the matrix split into row modules; 234,031 standard cells (24,510 sequential) and 67 macros (8 fakeram7_2048x39, 2 fakeram7_256x256, 54 fakeregfile_128x64, 3 fakeregfile_64x64), 78,182 um^2. Hold at BC is -271.5 ps on 219 endpoints with the ideal clock, before the layout's clock tree and hold repair | `make synth BUILDS=pcd` |
@@ -457,21 +457,20 @@ The sign-off page lists each proof with its engine and depth.
 
 ### Known issues
 
-- A header that closes an open view is one input beat but makes two output beats, the
-  closing trailer and the header, while the link envelope counts input beats. Input
-  with more than about one such header in ten cycles, kept up for thousands of cycles,
-  asks more than the 0.9 beats a cycle that 10% output stalls leave, so input ready
-  falls once the output FIFO fills, and nothing is lost. The throughput statement of
-  the specification does not exclude this input, and no test drives it.
+- The throughput tests send no view that is closed by a header. The link envelope counts
+  such a header as two beats, because it makes two output beats, and no test in the
+  suite drives the envelope with that count.
 - The throughput tests hold `ROW_LEN` fixed within a run of full-rate views. A view whose
   `ROW_LEN` is smaller than that of the view before it can reach its second row while
   that view's last row still drains. Its second-row pixels issue outputs, so they wait
   for the drain, and input ready can fall. No test drives it.
 - The latency target can be missed by a view whose header finds beats of earlier views
   still inside the block, as an output stall or a run of input ready low can leave.
-  Those beats leave first. The interface specification of the engine (Flow control and
-  performance) adds them to the bound. The latency tests hold every view they measure to
-  `ROW_LEN` + 64 cycles, and no test checks the added term.
+  Those beats leave first, and the output can wait for the last row of such a view with
+  a longer row. The interface specification of the engine (Flow control and performance)
+  adds those beats to the bound and takes the largest `ROW_LEN` of the view and of those
+  views. The latency tests hold every view they measure to `ROW_LEN` + 64 cycles, and no
+  test checks the added term or a view whose `ROW_LEN` is smaller than an earlier one's.
 - The register block shows a forwarded table write to the APB port as a held read,
   because `vhc_apb_port` holds only reads for a late answer. The table unit performs the
   write from the forwarded request. A held-write option in the port would remove this.
