@@ -319,7 +319,8 @@ Row PCD6 came from working the specification's error bound through the formats o
 plan. Rows PCD7 and PCD8 came from a reading of the pixel ring that later replaced the
 stencil's row slots, and rows PCD9 to PCD12 from a reading of the deeper frame queue and
 the first-pixel rule that mended PCD8. Row PCD13 came from latency measured at the ports
-with views whose ``ROW_LEN`` falls from one view to the next.
+with views whose ``ROW_LEN`` falls from one view to the next, and row PCD14 from a
+reading of the RTL against the specification's throughput arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -501,3 +502,14 @@ with views whose ``ROW_LEN`` falls from one view to the next.
        beats H counts.
      - None in the suite. The latency tests hold ``ROW_LEN`` fixed (README known
        issues).
+   * - PCD14
+     - The throughput arithmetic held back one row at the end of a full-rate input run.
+       The stencil's input FIFO and the units ahead of it can hold up to 64 more items,
+       so output demand can run at the full rate for 1,280 + 576 / 0.2 = 4,160 cycles and
+       the output backlog can reach 416 beats plus random spread.
+     - low
+     - The 512-entry output FIFO still holds it. The specification's arithmetic counts
+       the 64 items.
+     - No test is built for this worst case. ``test_pcd_stream.py``:
+       ``test_pcd_stream_backlog_payout`` measured at most 431 beats accepted and not yet
+       out.

@@ -340,10 +340,11 @@ output of a row leaves when the row below it arrives, and the last row of a view
 at its trailer, at one beat a cycle. The headers and trailers of views that arrive while
 a row drains, and the outputs of views shorter than a row, follow it at one beat a
 cycle. At the end of a full-rate input run the block can therefore hold up to one row of
-beats that have not yet reached the output buffer, and it passes them on at one beat a
+beats in the stencil that have not yet reached the output buffer, and up to 64 more items
+in the stencil's input FIFO and the units ahead of it. It passes them on at one beat a
 cycle while the input delivers 0.8. Output demand runs at the full rate for at most the
-run plus the time to pay out that row, 1,280 + 512 / 0.2 = 3,840 cycles, while the output
-drains 0.9 beats a cycle. The backlog grows by at most 0.1 x 3,840 = 384 beats, and
+run plus the time to pay out those beats, 1,280 + 576 / 0.2 = 4,160 cycles, while the
+output drains 0.9 beats a cycle. The backlog grows by at most 0.1 x 4,160 = 416 beats, and
 about 60 more with random stalls, which the 512-entry output buffer holds. Under longer
 output stalls ``s_axis_tready`` goes low and nothing is lost.
 
@@ -352,13 +353,12 @@ of an earlier view that is still inside the block. Let H be the number of output
 earlier views that leave after the handshake of the view's header, and let R be the
 largest ``ROW_LEN`` of the view and of the earlier views whose beats H counts. While
 ``m_axis_tready`` has been high in every cycle since that handshake, the view's trailer
-beat leaves within R + 64 + H cycles of the trailer's handshake. R is larger than the
-view's own ``ROW_LEN`` when an earlier view with a longer row is still inside the block,
-because the output can wait for that view's last row, which leaves only once its trailer
-has reached the stencil. H is 0 when every beat of earlier views has left by the header's
-handshake, and the bound is then ``ROW_LEN`` + 64 cycles. Output stalls and runs of
-``s_axis_tready`` low leave such a backlog, and it shrinks only in cycles in which the
-input delivers no beat.
+beat leaves within R + 64 + H cycles of the trailer's handshake. R covers an earlier
+view with a longer row, because its last row leaves only once its trailer has reached
+the stencil, and the output can wait for that row after the view's header. H is 0 when
+every beat of earlier views has left by the header's handshake, and the bound is then
+``ROW_LEN`` + 64 cycles. Output stalls and runs of ``s_axis_tready`` low leave such a
+backlog, and it shrinks only in cycles in which the input delivers no beat.
 
 Table sets
 ----------
