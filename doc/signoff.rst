@@ -40,11 +40,12 @@ Target               What the last run gave                                    S
                      bounded at depths 14, 16 and 12
 ===================  ========================================================  ==========================
 
-On a clean clone with an empty home folder, ``bash .ci/run`` passed in 3,981 s (66
-minutes) on 2 of the 8 cores of the development machine (``taskset``), while the other six
-cores ran layouts and synthesis: 1,063 tests in 1,951 s, 53 mutants killed in 1,340 s and
-25 of 25 proofs. The clone was taken before the last commits, which change only the README
-and this page.
+On a clean clone with an empty home folder, ``bash .ci/run`` passed in 3,722 s (62
+minutes) on 2 of the 8 cores of the development machine (``taskset``), while simulations
+ran on the other cores: 1,063 tests in 1,907 s, 53 mutants killed in 1,243 s and 25 of 25
+proofs. The clone was taken before the last commits, which change only the
+photon-counting interface specification, the design review, the README and this
+page.
 
 Proofs
 ------

@@ -89,9 +89,9 @@ make lint test elab coverage mutants formal
 | `make pnr` | Lays out every block in the order of `BUILDS`, from `syn/config.mk`, `syn/block.mk` and `syn/constraints.sdc`. It hardens every unit of both engine builds at 16 converters as a block of the flow's hierarchical mode and then lays out `vhc_se` and `vhc_de` with the units as macros. It lays out the compressor whole, in one flat run. It hardens seven units of the photon-counting engine and the matrix's row module at `MAX_ROW_LEN` 64 and `MAX_PIXELS` 512 in the same way and then lays out `vhc_pcd_top` with them as macros, the row block four times. `syn/pnr_report.py` reads the flow's reports of each design and also times, with the timer's preset and clear arcs on, the paths from `rst_n` through the asynchronous clears to the outputs within one cycle at WC and BC, which bounds the reset guarantee of the interface specification. A design fails on any router DRC violation or unrouted net, on negative setup, hold or reset path slack at WC or BC, or when a figure is missing, and `make pnr` fails when any design fails. Not part of CI. |
 | `make gl` | Simulates the gate-level netlists in Icarus with the ASAP7 cell models and the models of the fakeram macros in `dv/gl/`: every control output known from the first edge in reset when started from X, and one stream test, with tables for the engine and with every packet word checked against the model for the compressor (`BUILDS=pc`, whose flat netlist is the only one). Not part of CI. |
 
-On a clean clone `bash .ci/run` passed in 66 minutes (3,981 s) on 2 of the 8 cores of
-the development machine (`taskset`), while the other cores ran layouts: 33 minutes of
-tests and 22 of mutant runs. The sign-off page gives the run in detail.
+On a clean clone `bash .ci/run` passed in 62 minutes (3,722 s) on 2 of the 8 cores of
+the development machine (`taskset`), while the other cores ran simulations: 32 minutes of
+tests and 21 of mutant runs. The sign-off page gives the run in detail.
 
 The whole block is about 130,000 standard cells even at 16 converters, because most of
 its logic does not scale with the number of converters, and one flat run of that size
