@@ -112,7 +112,7 @@ class LinkModel:
     the next beat back until the whole allowance of 256 beats has returned, so a test can
     start a full-rate stretch in the middle of a view, and switch() changes the mode while
     keeping the envelope's account. Every beat costs one beat of the allowance, so the
-    schedule keeps to the envelope only for views that end with a trailer.
+    schedule keeps to the envelope only while no header closes an open view.
     """
 
     def __init__(self, mode: str = "full", seed: str = "link", rate: float = 0.8, run: int = RUN_MAX):
